@@ -1,0 +1,467 @@
+.. ===========================================================================
+.. interface.rst : ports, formats and registers of Mintaka-RX
+.. ===========================================================================
+
+==============================
+Mintaka-RX interface datasheet
+==============================
+
+1 Overview
+==========
+
+Mintaka-RX demodulates up to 128 narrowband BPSK channels that arrive
+time-multiplexed on one AXI4-Stream. Decoded frames leave on a second
+AXI4-Stream with a three-word header. Configuration, status, counters and
+interrupts are reached through a 32-bit APB4 slave. Everything in this
+document is visible at the ports of ``mtk_rx_top`` and is what a testbench
+may check.
+
+The block has one clock, ``clk``, nominally 78.6432 MHz, and one reset,
+``rst_n``, synchronous and active low. Every port is sampled and driven on
+the rising edge of ``clk``.
+
+The top-level parameter is listed below.
+
+==================  =======  ==============================================
+Parameter           Default  Meaning
+==================  =======  ==============================================
+``NUM_CHANNELS``    128      Channels served, a power of two from 2 to 128
+==================  =======  ==============================================
+
+2 Ports
+=======
+
+The ports of ``mtk_rx_top`` are listed below.
+
+===================  ====  =====  ==========================================
+Port                 Dir   Width  Description
+===================  ====  =====  ==========================================
+``clk``              in    1      Clock
+``rst_n``            in    1      Synchronous reset, active low
+``s_axis_tdata``     in    32     Sample word (section 4)
+``s_axis_tuser``     in    7      Channel number of the sample
+``s_axis_tvalid``    in    1      Sample valid
+``s_axis_tready``    out   1      Sample ready
+``m_axis_tdata``     out   32     Frame word (section 6)
+``m_axis_tkeep``     out   4      Valid bytes of ``m_axis_tdata``
+``m_axis_tlast``     out   1      Last word of a frame
+``m_axis_tvalid``    out   1      Frame word valid
+``m_axis_tready``    in    1      Frame word ready
+``s_apb_psel``       in    1      APB4 select
+``s_apb_penable``    in    1      APB4 enable
+``s_apb_pwrite``     in    1      APB4 write
+``s_apb_paddr``      in    16     APB4 byte address
+``s_apb_pwdata``     in    32     APB4 write data
+``s_apb_pstrb``      in    4      APB4 write strobes
+``s_apb_pprot``      in    3      APB4 protection, ignored
+``s_apb_prdata``     out   32     APB4 read data
+``s_apb_pready``     out   1      APB4 ready
+``s_apb_pslverr``    out   1      APB4 error
+``irq``              out   1      Interrupt, level, active high
+===================  ====  =====  ==========================================
+
+3 Reset
+=======
+
+While ``rst_n`` is low, ``s_axis_tready``, ``m_axis_tvalid``,
+``s_apb_pready`` and ``irq`` are low, so no port accepts or offers a
+transfer. Reset ends at the first rising edge of ``clk`` at which ``rst_n``
+is sampled high. From the cycle that follows that edge, ``s_axis_tready`` is
+high and an APB4 access completes normally. An APB4 transfer that is
+presented while ``rst_n`` is low waits, with ``s_apb_pready`` low, and
+completes after reset ends.
+
+A reset loses all samples in the input FIFO, all frames in progress or
+waiting for output, and all counts. Those losses are not counted. After
+reset every register holds its reset value of section 8, so every channel is
+disabled. The first beat of a channel after it is enabled starts from the
+channel's initial state (section 9.1), so nothing written before the reset
+can affect a later frame.
+
+The block has a single clock domain, so there is no reset of one domain
+alone.
+
+4 Sample input
+==============
+
+4.1 Word format
+---------------
+
+Each beat carries one complex sample of one channel. The fields are listed
+below.
+
+===============  ==========  ================================================
+Field            Bits        Format
+===============  ==========  ================================================
+I                [11:0]      Two's complement, full scale -2048 to 2047
+(ignored)        [15:12]
+Q                [27:16]     Two's complement, full scale -2048 to 2047
+(ignored)        [31:28]
+Channel          ``tuser``   0 to ``NUM_CHANNELS`` - 1
+===============  ==========  ================================================
+
+Each channel carries 38.4 kS/s, so 128 channels give 4.9152 MS/s, which is
+one beat per 16 clocks at 78.6432 MHz. Beats of one channel must arrive in
+time order. Beats of different channels may arrive in any order.
+
+4.2 Flow and overrun
+--------------------
+
+``s_axis_tready`` is high whenever reset is over, so a beat is transferred on
+every clock on which ``s_axis_tvalid`` is high. Accepted beats enter an input
+FIFO of 256 beats. One beat leaves the FIFO every 16 clocks, so the sustained
+rate is one beat per 16 clocks and bursts of up to 256 beats are absorbed.
+
+The fate of a transferred beat is decided when it is transferred, in the
+order below.
+
+1. A beat whose channel is ``NUM_CHANNELS`` or higher, or whose channel is
+   disabled (``STATUS.ACTIVE`` low), is discarded and not counted.
+2. A beat that meets a full FIFO (256 beats) is discarded. The channel's
+   ``OVR_CNT`` is incremented and its overrun interrupt is raised.
+3. Otherwise the beat enters the FIFO.
+
+A beat that leaves the FIFO for a channel that was disabled since it entered
+is discarded without a count. The input FIFO level is readable in
+``LEVELS``.
+
+5 Air frame
+===========
+
+The frame that a meter sends is listed below, in order of transmission. Every
+field is sent most significant bit first.
+
+=================  ==========  ==============================================
+Field              Symbols     Content
+=================  ==========  ==============================================
+Preamble           32          Alternating bits, 1 0 1 0 ..., starting with 1
+Sync word          16          0x2DD4
+Length             8           Payload bytes, 0 to 64
+Payload            8 x length  Data
+CRC                16          CRC-16 of length and payload
+=================  ==========  ==============================================
+
+Bit 1 is sent as the symbol +1 and bit 0 as -1 on the I axis, after
+root-raised-cosine shaping with a roll-off of 0.25. The receiver resolves the
+180 degree ambiguity from the sync word, so a frame received with inverted
+polarity is decoded like any other and flagged in the header.
+
+The CRC uses the polynomial 0x1021 with the initial value 0xFFFF, no final
+inversion and no reflection, over the length byte and the payload. A frame
+whose length byte is above 64 is aborted at the length byte.
+
+The symbol rate of a channel is 9.6, 4.8 or 2.4 kbaud (``CFG.RATE``). The
+receiver holds carrier offsets up to 2.4 kHz and symbol clock offsets up to
+100 ppm in either direction.
+
+6 Frame output
+==============
+
+6.1 Frame format
+----------------
+
+Every frame leaves as three header words followed by the payload. The header
+words are listed below.
+
+=======  ========  ==========  ==============================================
+Word     Bits      Field       Meaning
+=======  ========  ==========  ==============================================
+0        [6:0]     CHANNEL     Channel number
+0        [14:8]    LENGTH      Payload bytes, 0 to 64
+0        [16]      CRC_ERR     1 when the received CRC did not match
+0        [17]      INVERTED    1 when the frame was received inverted
+0        [18]      CLIP        1 when an input component of the channel
+                               reached full scale (-2048 or 2047) between
+                               sync found and the CRC
+0        [21:20]   RATE        Symbol rate, coded as ``CFG.RATE``
+0        others    0
+1        [15:0]    FREQ        Residual carrier offset, signed, in units of
+                               38400 / 65536 Hz (0.5859 Hz), captured at
+                               sync found
+1        [23:16]   RSSI        Channel power in dBFS, signed, 1 dB units,
+                               captured at sync found
+1        [31:24]   SNR         Es/N0 estimate, unsigned, 0.25 dB units,
+                               taken at the end of the frame, saturating at
+                               63.75 dB
+2        [31:0]    TIMESTAMP   The channel's input beat count at the last
+                               symbol of the sync word (section 6.3)
+=======  ========  ==========  ==============================================
+
+The payload follows in words 3 and up. Payload byte k is in word 3 + k / 4
+(integer division), in bits [8(k mod 4) + 7 : 8(k mod 4)], so the first byte
+is in bits [7:0] of word 3. ``m_axis_tkeep`` is 0xF on every word except the
+last word of a frame whose length is not a multiple of 4, where it marks the
+valid low bytes (0x1, 0x3 or 0x7). Invalid bytes are zero. ``m_axis_tlast``
+is high on the last word, which is word 2 for a frame of length 0. A frame of
+length L is 3 + ceil(L / 4) words long.
+
+0 dBFS is the power of a sample whose I and Q are both 2047, so a full-scale
+complex tone reads about 0 dBFS and a full-scale real tone -3 dBFS.
+
+6.2 Flow
+--------
+
+The stream follows AXI4-Stream rules. Once ``m_axis_tvalid`` is high, it and
+the other outputs hold until ``m_axis_tready`` is high. Frames are never
+interleaved. With ``m_axis_tready`` held high, a frame leaves at one word per
+clock. The last word of a frame leaves within 256 clocks of the channel's
+last CRC symbol when the sink is ready and no other frame waits.
+
+Frames leave in the order in which they end (their CRC is received). Each
+channel has two frame pages. A frame takes a page at sync found and releases
+it when its last word has been transferred. A frame that finds both pages of
+its channel occupied at sync found is dropped and counted in ``OVR_CNT``,
+with the overrun interrupt. A channel therefore loses a frame only when the
+sink stalls for longer than one whole frame of that channel.
+
+6.3 Timestamp
+-------------
+
+Each channel counts its own input beats from 0, starting with the first beat
+after the channel is enabled. A clear (section 9) does not restart the count.
+TIMESTAMP is the count of the last beat of the 4-sps sample at which the
+receiver decides the last symbol of the sync word. That beat follows the beat
+that carries the centre of that symbol by the receiver's delay, which is
+4.5 symbols within one symbol either way (matched filter and interpolator).
+The count does not depend on any other channel.
+
+7 Frame outcomes
+================
+
+Every frame whose sync word is found ends in exactly one of the outcomes
+below.
+
+==================  ==============================================  ================
+Outcome             When                                            Counted in
+==================  ==============================================  ================
+Delivered           CRC good                                        ``FRAMES_OUT``
+Delivered, CRC_ERR  CRC bad and ``CFG.CRC_DROP`` = 0                ``CRC_CNT``,
+                                                                    ``FRAMES_OUT``
+Dropped, CRC        CRC bad and ``CFG.CRC_DROP`` = 1                ``CRC_CNT``,
+                                                                    ``FRAMES_LOST``
+Dropped, overrun    Both pages of the channel occupied at sync      ``OVR_CNT``,
+                                                                    ``FRAMES_LOST``
+Aborted             Length over 64, lock or squelch lost in the     ``ABT_CNT``,
+                    frame for 16 symbols, cycle slip, clear        ``FRAMES_LOST``
+                    command, or a reset of the channel's
+                    configuration
+==================  ==============================================  ================
+
+A dropped or aborted frame produces no output words.
+
+8 Registers
+===========
+
+8.1 Access rules
+----------------
+
+Every access completes in the cycle in which ``s_apb_penable`` is high, with
+no wait state, once reset is over. Addresses are byte addresses and every
+register is 32 bits wide. The rules below apply to every register.
+
+* An address that is not listed, or is not a multiple of 4, completes with
+  ``s_apb_pslverr`` high. A write there changes nothing and a read returns 0.
+* A write to a read-only register completes with ``s_apb_pslverr`` high and
+  changes nothing.
+* A read of a write-only register returns 0 without an error.
+* ``s_apb_pstrb`` selects the bytes that a write changes. A write with all
+  strobes low changes nothing.
+* The per-channel block of a channel number of ``NUM_CHANNELS`` or higher is
+  unmapped.
+* ``s_apb_pprot`` is ignored.
+
+8.2 Global registers
+--------------------
+
+The global registers are listed below.
+
+=======  ===============  ======  ===========  ===============================
+Offset   Name             Access  Reset        Content
+=======  ===============  ======  ===========  ===============================
+0x000    ID               RO      0x4D544B52   Block identifier
+0x004    VERSION          RO      0x00010000   Version 1.0
+0x008    PARAM            RO      N            [7:0] ``NUM_CHANNELS``
+0x00C    IRQ_ENABLE       RW      0            [0] frame, [1] CRC, [2] overrun
+0x010    IRQ_STATUS       RO      0            [2:0] summaries (section 8.5)
+0x014    LEVELS           RO      0            [8:0] input FIFO level,
+                                               [24:16] frame queue level
+0x018    FRAMES_OUT       RO      0            Frames delivered, wraps
+0x01C    FRAMES_LOST      RO      0            Frames dropped or aborted,
+                                               wraps
+0x020    FRAME_PEND0..3   W1C     0            Frame pending, channels 0-31,
+                                               32-63, 64-95, 96-127
+0x030    CRC_PEND0..3     W1C     0            CRC failure pending
+0x040    OVR_PEND0..3     W1C     0            Overrun pending
+=======  ===============  ======  ===========  ===============================
+
+In the pending words at offset B + 4w, bit k belongs to channel 32w + k. Bits
+of absent channels read 0.
+
+8.3 Per-channel registers
+-------------------------
+
+The block of channel c starts at 0x1000 + 32c. Its registers are listed below.
+
+=======  ==========  ======  ===========  ====================================
+Offset   Name        Access  Reset        Content
+=======  ==========  ======  ===========  ====================================
++0x00    CFG         RW      0x00813C00   Configuration (section 8.4)
++0x04    CMD         WO      0            [0] CLEAR
++0x08    STATUS      RO      0            Status (section 8.4)
++0x10    CRC_CNT     RW1C    0            [15:0] CRC failures, saturating
++0x14    OVR_CNT     RW1C    0            [15:0] overruns, saturating
++0x18    ABT_CNT     RW1C    0            [15:0] aborted frames, saturating
+=======  ==========  ======  ===========  ====================================
+
+A counter holds at 0xFFFF. A write with bit 0 set, under strobe 0, clears the
+counter. Other write data is ignored, and no error is returned.
+
+8.4 Configuration and status fields
+-----------------------------------
+
+The fields of ``CFG`` are listed below.
+
+=========  ========  =======  =================================================
+Field      Bits      Reset    Meaning
+=========  ========  =======  =================================================
+ENABLE     [0]       0        Channel enabled
+RATE       [2:1]     0        0: 9.6 kbaud, 1: 4.8 kbaud, 2: 2.4 kbaud
+CRC_DROP   [3]       0        Drop frames with a bad CRC instead of
+                              delivering them flagged
+SQ_LEVEL   [15:8]    60       Squelch opens at -SQ_LEVEL dBFS and closes 3 dB
+                              below it
+SYNC_ERR   [19:16]   1        Sync-word bit errors accepted, 0 to 3; larger
+                              values act as 3
+DOT_RUN    [23:20]   8        Alternating decisions required before the sync
+                              word, 4 to 15; smaller values act as 4
+=========  ========  =======  =================================================
+
+Other bits read 0 and ignore writes. A write whose RATE is 3 completes with
+``s_apb_pslverr`` high and changes no field of ``CFG``.
+
+The fields of ``STATUS`` are listed below. ``BUSY``, ``LOCK``, ``SQ_OPEN``,
+``RSSI`` and ``FREQ`` are refreshed at every symbol of the channel.
+
+=========  ========  ==========================================================
+Field      Bits      Meaning
+=========  ========  ==========================================================
+BUSY       [0]       Burst detected or frame in progress (section 9.3)
+LOCK       [1]       Phase loop locked
+SQ_OPEN    [2]       Squelch open
+CFG_PEND   [3]       A written ENABLE or RATE waits to take effect
+ACTIVE     [4]       ENABLE in effect
+RATE       [6:5]     RATE in effect
+RSSI       [15:8]    Channel power in dBFS, signed
+FREQ       [31:16]   Current carrier offset estimate, as header FREQ
+=========  ========  ==========================================================
+
+8.5 Interrupts
+--------------
+
+Each channel has three pending bits. The events that set them are listed
+below.
+
+==========  ===============================================================
+Source      Set when
+==========  ===============================================================
+Frame       A frame of the channel is queued for output (delivered outcomes
+            of section 7)
+CRC         A frame of the channel ends with a bad CRC
+Overrun     An input beat or a frame of the channel is dropped for overrun
+==========  ===============================================================
+
+``IRQ_STATUS`` bit s is the OR of all pending bits of source s, whatever
+``IRQ_ENABLE``. ``irq`` is high while any pending bit of a source enabled in
+``IRQ_ENABLE`` is set. A pending bit is cleared by writing 1 to it. When a
+write of 1 and a new event for the same bit meet in one cycle, the bit stays
+set.
+
+When a counter clear and an increment of the same counter meet in one cycle,
+the counter reads 1 afterwards.
+
+9 Channel control
+=================
+
+9.1 Enable, clear and reconfiguration
+-------------------------------------
+
+Writing ENABLE = 1 to a disabled channel takes effect at once. The channel's
+next beat starts from its initial state: squelch closed, gain and loops at
+their reset values, acquisition mode, no frame in progress, beat count 0.
+
+A clear, by a write of 1 to ``CMD.CLEAR``, returns an enabled channel to its
+initial state at its next beat that leaves the input FIFO, except that the
+beat count continues. A frame in progress is aborted and counted in
+``ABT_CNT``, and a frame already queued for output is still delivered. A
+clear of a disabled channel has no effect. A clear also applies a pending
+ENABLE or RATE (section 9.2).
+
+The other fields of ``CFG`` (CRC_DROP, SQ_LEVEL, SYNC_ERR, DOT_RUN) take
+effect at the channel's next symbol or beat, with no clear.
+
+9.2 Pending configuration
+-------------------------
+
+A write that changes RATE, or that writes ENABLE = 0, on an enabled channel
+does not take effect at once. ``CFG`` reads back the written value and
+``STATUS.CFG_PEND`` is high until the change takes effect. The change takes
+effect at the first symbol at which the channel is not busy (section 9.3),
+plus a fixed delay of 8 input beats, or at the next clear, whichever comes
+first. It then acts as a clear: the channel restarts from its initial state
+at the new rate, or stops. While a change is pending the channel starts no
+new frame. A frame that is in progress when the change is written therefore
+completes at the old rate.
+
+A later write replaces a pending change, and writing back the values in
+effect cancels it. A pending change of a channel that receives no more beats
+stays pending.
+
+9.3 Busy
+--------
+
+A channel is busy from the first symbol at which its squelch is open or a
+run of alternating decisions is seen, until its frame ends, is aborted, or no
+sync word has been found within 128 symbols of the burst start (the search
+timeout). A frame in progress is aborted when lock or squelch is lost for 16
+consecutive symbols.
+
+10 Concurrent requests
+======================
+
+Where two requests meet on one register or resource, the outcome is listed
+below.
+
+=================================================  ===========================
+Requests                                           Outcome
+=================================================  ===========================
+Counter increment and clear write, same cycle      Counter reads 1
+Interrupt event and write of 1 to its bit          Bit stays set
+Two increments of one ``OVR_CNT`` in one cycle     Counter advances by 2,
+(input overrun and page overrun)                   saturating
+CFG write while a change is pending                Latest write pending
+CFG write and the commit of the pending change     Commit applies the value
+in the same cycle                                  it read; a differing new
+                                                   write stays pending
+Clear command and a beat of the channel in         Beats that left the FIFO
+flight                                             before the clear are
+                                                   processed before it; the
+                                                   clear applies at the next
+                                                   beat that leaves the FIFO
+Two clear commands before the next beat            One clear
+Page free (last word sent) and page allocation     The freed page is
+of the same channel in the same cycle              available to the
+                                                   allocation
+FIFO full and a new beat                           The new beat is dropped and
+                                                   counted, the FIFO content
+                                                   is kept
+Beat for a channel whose disable is committed      Discarded, not counted
+=================================================  ===========================
+
+11 Channel isolation
+====================
+
+The output of a channel, every header field included, depends only on that
+channel's beats, its register writes and the order of its beats. It is
+bit-identical whatever the other channels carry and however their beats are
+interleaved with its own, provided no beat of the channel is dropped for
+overrun and the sink does not stall long enough to drop its frames.

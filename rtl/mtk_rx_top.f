@@ -1,0 +1,17 @@
++incdir+rtl
+rtl/mtk_sram_1p.v
+rtl/mtk_sram_2p.v
+rtl/mtk_ctx_bank.v
+rtl/mtk_mult.v
+rtl/mtk_input_sched.v
+rtl/mtk_ctx_engine.v
+rtl/mtk_agc.v
+rtl/mtk_derotator.v
+rtl/mtk_decimator.v
+rtl/mtk_filter_array.v
+rtl/mtk_fll_timing.v
+rtl/mtk_dd_pll.v
+rtl/mtk_frame_sync.v
+rtl/mtk_frame_out.v
+rtl/mtk_regs.v
+rtl/mtk_rx_top.v
