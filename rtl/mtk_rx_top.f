@@ -8,6 +8,10 @@ rtl/mtk_ctx_engine.v
 rtl/mtk_agc.v
 rtl/mtk_derotator.v
 rtl/mtk_decimator.v
+rtl/mtk_filter_coeffs.v
+rtl/mtk_filter_clip.v
+rtl/mtk_filter_mac.v
+rtl/mtk_filter_line.v
 rtl/mtk_filter_array.v
 rtl/mtk_fll_timing.v
 rtl/mtk_dd_pll.v

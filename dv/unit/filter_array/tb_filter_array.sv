@@ -1,0 +1,245 @@
+// ============================================================================
+// tb_filter_array.sv : bit-exact test of the filter array
+// ============================================================================
+`include "mtk_defs.vh"
+
+module tb_filter_array #(
+    parameter NUM_CHANNELS = 8
+);
+
+  localparam LATENCY = 18;
+  localparam SLOT = `MTK_SLOT_CYCLES;
+  localparam OUTPUTS = 10;
+  localparam MAX_VECTORS = 4096;
+  localparam WATCHDOG_CYCLES = 200000;
+  localparam RESET_GAP = 'hFF;
+
+  // ==========================================================================
+  // Clock, reset and DUT
+  // ==========================================================================
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  reg                    s_valid = 1'b0;
+  reg  [ `MTK_TAG_W-1:0] s_tag = '0;
+  reg  [`MTK_SIDE_W-1:0] s_side = '0;
+  reg  [`MTK_LINE_W-1:0] s_i = '0;
+  reg  [`MTK_LINE_W-1:0] s_q = '0;
+
+  wire                   m_valid;
+  wire [ `MTK_TAG_W-1:0] m_tag;
+  wire [`MTK_SIDE_W-1:0] m_side;
+  wire [`MTK_FILT_W-1:0] m_out          [OUTPUTS];
+
+  mtk_filter_array #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_valid     (s_valid),
+      .s_tag       (s_tag),
+      .s_side      (s_side),
+      .s_i         (s_i),
+      .s_q         (s_q),
+      .m_valid     (m_valid),
+      .m_tag       (m_tag),
+      .m_side      (m_side),
+      .m_mf_i      (m_out[0]),
+      .m_mf_q      (m_out[1]),
+      .m_narrow_a_i(m_out[2]),
+      .m_narrow_a_q(m_out[3]),
+      .m_narrow_b_i(m_out[4]),
+      .m_narrow_b_q(m_out[5]),
+      .m_wide_a_i  (m_out[6]),
+      .m_wide_a_q  (m_out[7]),
+      .m_wide_b_i  (m_out[8]),
+      .m_wide_b_q  (m_out[9])
+  );
+
+  // ==========================================================================
+  // Vectors
+  // ==========================================================================
+  string names[OUTPUTS] = '{
+      "mf_i",
+      "mf_q",
+      "narrow_a_i",
+      "narrow_a_q",
+      "narrow_b_i",
+      "narrow_b_q",
+      "wide_a_i",
+      "wide_a_q",
+      "wide_b_i",
+      "wide_b_q"
+  };
+  int vector_count = 0;
+  int vec_gap[MAX_VECTORS];
+  logic [`MTK_TAG_W-1:0] vec_tag[MAX_VECTORS];
+  logic [`MTK_SIDE_W-1:0] vec_side[MAX_VECTORS];
+  logic [`MTK_LINE_W-1:0] vec_i[MAX_VECTORS];
+  logic [`MTK_LINE_W-1:0] vec_q[MAX_VECTORS];
+  logic [`MTK_FILT_W-1:0] vec_out[MAX_VECTORS][OUTPUTS];
+
+  // The file order of outputs is mf, narrow a, narrow b, wide a, wide b
+  task automatic load_vectors(input string path);
+    int fd;
+    int got;
+    logic [15:0] value[OUTPUTS];
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open vector file %s", path);
+    while (!$feof(
+        fd
+    )) begin
+      got = $fscanf(
+          fd,
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+          vec_gap[vector_count],
+          vec_tag[vector_count],
+          vec_side[vector_count],
+          vec_i[vector_count],
+          vec_q[vector_count],
+          value[0],
+          value[1],
+          value[2],
+          value[3],
+          value[4],
+          value[5],
+          value[6],
+          value[7],
+          value[8],
+          value[9]
+      );
+      if (got == 15) begin
+        for (int k = 0; k < OUTPUTS; k++) vec_out[vector_count][k] = value[k];
+        vector_count++;
+        if (vector_count == MAX_VECTORS) break;
+      end else if (got > 0) begin
+        $fatal(1, "bad vector line %0d in %s", vector_count + 1, path);
+      end
+    end
+    $fclose(fd);
+    if (vector_count == 0) $fatal(1, "no vectors in %s", path);
+  endtask
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+  int unsigned seed;
+  int cycle = 0;
+  int sent = 0;
+  int checked = 0;
+  int discarded = 0;
+  int errors = 0;
+  int issue_cycle[$];
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  initial begin
+    string path;
+    int gap;
+    if (!$value$plusargs("vectors=%s", path)) $fatal(1, "missing +vectors=FILE");
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    load_vectors(path);
+    $display("%0d vectors from %s, %0d channels", vector_count, path, NUM_CHANNELS);
+
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    for (int n = 0; n < vector_count; n++) begin
+      gap = vec_gap[n];
+      if (gap == RESET_GAP) begin
+        // Reset with the previous sample in flight, then present this one in
+        // the first cycle after the reset ends
+        repeat ($urandom % LATENCY) @(posedge clk);
+        rst_n <= 1'b0;
+        repeat (1 + $urandom % 3) @(posedge clk);
+        rst_n <= 1'b1;
+        gap = 1;
+      end else if (gap == 0) begin
+        gap = SLOT + (($urandom % 4 == 0) ? $urandom % 24 : 0);
+      end else if (gap < SLOT) begin
+        $fatal(1, "vector %0d: gap %0d below one slot", n, gap);
+      end
+      if (n > 0) repeat (gap - 1) @(posedge clk);
+      s_valid <= 1'b1;
+      s_tag   <= vec_tag[n];
+      s_side  <= vec_side[n];
+      s_i     <= vec_i[n];
+      s_q     <= vec_q[n];
+      @(posedge clk);
+      s_valid <= 1'b0;
+      s_tag   <= 'x;
+      s_side  <= 'x;
+      s_i     <= 'x;
+      s_q     <= 'x;
+    end
+
+    repeat (LATENCY + 4) @(posedge clk);
+    if (checked != vector_count) begin
+      $error("seed %0d: %0d of %0d outputs seen or dropped by reset", seed, checked, vector_count);
+      errors++;
+    end
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("%0d samples checked, %0d dropped by reset", checked - discarded, discarded);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  // ==========================================================================
+  // Checking
+  // ==========================================================================
+  // Samples in flight at a reset produce no output
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      discarded <= discarded + (sent - checked);
+      checked   <= sent;
+      issue_cycle.delete();
+    end else begin
+      if (s_valid) begin
+        issue_cycle.push_back(cycle);
+        sent <= sent + 1;
+      end
+      if (m_valid) begin
+        check_output(checked);
+        checked <= checked + 1;
+      end
+    end
+  end
+
+  task automatic check_output(input int n);
+    int start;
+    if (n >= sent) begin
+      $error("seed %0d cycle %0d: output without input", seed, cycle);
+      errors++;
+      return;
+    end
+    start = issue_cycle.pop_front();
+    if (cycle - start != LATENCY) begin
+      $error("seed %0d cycle %0d: sample %0d latency %0d, expected %0d", seed, cycle, n,
+             cycle - start, LATENCY);
+      errors++;
+    end
+    if (m_tag !== vec_tag[n] || m_side !== vec_side[n]) begin
+      $error("seed %0d cycle %0d: sample %0d tag %h side %h, expected %h %h", seed, cycle, n,
+             m_tag, m_side, vec_tag[n], vec_side[n]);
+      errors++;
+    end
+    for (int k = 0; k < OUTPUTS; k++) begin
+      if (m_out[k] !== vec_out[n][k]) begin
+        $error("seed %0d cycle %0d: sample %0d channel %0d %s = %0d, expected %0d", seed, cycle, n,
+               vec_tag[n][`MTK_TAG_CH], names[k], $signed(m_out[k]), $signed(vec_out[n][k]));
+        errors++;
+      end
+    end
+    if (errors > 20) $fatal(1, "too many errors");
+  endtask
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: seed %0d, %0d cycles", seed, cycle);
+  end
+
+endmodule
