@@ -256,8 +256,10 @@ A dropped or aborted frame produces no output words.
 ----------------
 
 Every access completes in the cycle in which ``s_apb_penable`` is high, with
-no wait state, once reset is over. Addresses are byte addresses and every
-register is 32 bits wide. The rules below apply to every register.
+no wait state, once reset is over. A read returns the register as it is in
+that cycle, and a write takes effect from the next cycle. Addresses are byte
+addresses and every register is 32 bits wide. The rules below apply to every
+register.
 
 * An address that is not listed, or is not a multiple of 4, completes with
   ``s_apb_pslverr`` high. A write there changes nothing and a read returns 0.
@@ -295,7 +297,9 @@ Offset   Name             Access  Reset        Content
 =======  ===============  ======  ===========  ===============================
 
 In the pending words at offset B + 4w, bit k belongs to channel 32w + k. Bits
-of absent channels read 0.
+of absent channels read 0. The frame queue level in ``LEVELS`` counts the
+frames queued for output whose last word has not yet been transferred, 0 to
+256.
 
 8.3 Per-channel registers
 -------------------------
@@ -336,8 +340,8 @@ DOT_RUN    [23:20]   8        Alternating decisions required before the sync
                               word, 4 to 15; smaller values act as 4
 =========  ========  =======  =================================================
 
-Other bits read 0 and ignore writes. A write whose RATE is 3 completes with
-``s_apb_pslverr`` high and changes no field of ``CFG``.
+Other bits read 0 and ignore writes. A write whose RATE is 3, with strobe 0
+set, completes with ``s_apb_pslverr`` high and changes no field of ``CFG``.
 
 The fields of ``STATUS`` are listed below. ``BUSY``, ``LOCK``, ``SQ_OPEN``,
 ``RSSI`` and ``FREQ`` are refreshed at every symbol of the channel.
@@ -348,7 +352,9 @@ Field      Bits      Meaning
 BUSY       [0]       Burst detected or frame in progress (section 9.3)
 LOCK       [1]       Phase loop locked
 SQ_OPEN    [2]       Squelch open
-CFG_PEND   [3]       A written ENABLE or RATE waits to take effect
+CFG_PEND   [3]       A written ENABLE or RATE waits to take effect: the
+                     written ENABLE differs from ACTIVE, or both are 1 and
+                     the written RATE differs from the RATE in effect
 ACTIVE     [4]       ENABLE in effect
 RATE       [6:5]     RATE in effect
 RSSI       [15:8]    Channel power in dBFS, signed
@@ -372,12 +378,14 @@ Overrun     An input beat or a frame of the channel is dropped for overrun
 
 ``IRQ_STATUS`` bit s is the OR of all pending bits of source s, whatever
 ``IRQ_ENABLE``. ``irq`` is high while any pending bit of a source enabled in
-``IRQ_ENABLE`` is set. A pending bit is cleared by writing 1 to it. When a
-write of 1 and a new event for the same bit meet in one cycle, the bit stays
-set.
+``IRQ_ENABLE`` is set. It is registered, so it follows a change of the
+pending bits or of ``IRQ_ENABLE`` one cycle after the change can be read. A
+pending bit is cleared by writing 1 to it. When a write of 1 and a new event
+for the same bit meet in one cycle, the bit stays set.
 
 When a counter clear and an increment of the same counter meet in one cycle,
-the counter reads 1 afterwards.
+the counter reads 1 afterwards, or 2 when both overrun increments of
+section 10 meet the clear.
 
 9 Channel control
 =================

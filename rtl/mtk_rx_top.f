@@ -16,6 +16,9 @@ rtl/mtk_filter_array.v
 rtl/mtk_fll_timing.v
 rtl/mtk_dd_pll.v
 rtl/mtk_frame_sync.v
+rtl/mtk_frame_queue.v
+rtl/mtk_axis_reader.v
 rtl/mtk_frame_out.v
+rtl/mtk_regs_channel.v
 rtl/mtk_regs.v
 rtl/mtk_rx_top.v

@@ -1,0 +1,173 @@
+/* ============================================================================
+ * regs_header_dpi.c : register header constants for the testbench
+ * ============================================================================
+ */
+#include <string.h>
+
+#include "../../../include/mtk_rx_regs.h"
+
+/* Access kinds, as in tb_regs.sv */
+enum { ACC_RO = 0, ACC_RW = 1, ACC_W1C = 2, ACC_WO = 3, ACC_RW1C = 4 };
+
+typedef struct {
+  const char *name;
+  unsigned offset;
+  int access;
+  unsigned reset;
+  unsigned mask;
+  int per_channel;
+} reg_entry;
+
+#define CFG_FIELDS                                                     \
+  (MTK_RX_CFG_ENABLE_MASK | MTK_RX_CFG_RATE_MASK |                     \
+   MTK_RX_CFG_CRC_DROP_MASK | MTK_RX_CFG_SQ_LEVEL_MASK |               \
+   MTK_RX_CFG_SYNC_ERR_MASK | MTK_RX_CFG_DOT_RUN_MASK)
+
+/* PARAM reads NUM_CHANNELS, which the testbench supplies */
+static const reg_entry regs[] = {
+    {"ID", MTK_RX_REG_ID, ACC_RO, MTK_RX_ID_VALUE, 0, 0},
+    {"VERSION", MTK_RX_REG_VERSION, ACC_RO, MTK_RX_VERSION_VALUE, 0, 0},
+    {"PARAM", MTK_RX_REG_PARAM, ACC_RO, 0, MTK_RX_PARAM_CHANNELS_MASK, 0},
+    {"IRQ_ENABLE", MTK_RX_REG_IRQ_ENABLE, ACC_RW, MTK_RX_IRQ_ENABLE_RESET,
+     MTK_RX_IRQ_ALL_MASK, 0},
+    {"IRQ_STATUS", MTK_RX_REG_IRQ_STATUS, ACC_RO, MTK_RX_IRQ_STATUS_RESET,
+     MTK_RX_IRQ_ALL_MASK, 0},
+    {"LEVELS", MTK_RX_REG_LEVELS, ACC_RO, MTK_RX_LEVELS_RESET,
+     MTK_RX_LEVELS_IN_FIFO_MASK | MTK_RX_LEVELS_QUEUE_MASK, 0},
+    {"FRAMES_OUT", MTK_RX_REG_FRAMES_OUT, ACC_RO, MTK_RX_FRAMES_OUT_RESET,
+     0xFFFFFFFFu, 0},
+    {"FRAMES_LOST", MTK_RX_REG_FRAMES_LOST, ACC_RO, MTK_RX_FRAMES_LOST_RESET,
+     0xFFFFFFFFu, 0},
+    {"FRAME_PEND0", MTK_RX_REG_FRAME_PEND(0), ACC_W1C, MTK_RX_PEND_RESET,
+     0xFFFFFFFFu, 0},
+    {"FRAME_PEND1", MTK_RX_REG_FRAME_PEND(1), ACC_W1C, MTK_RX_PEND_RESET,
+     0xFFFFFFFFu, 0},
+    {"FRAME_PEND2", MTK_RX_REG_FRAME_PEND(2), ACC_W1C, MTK_RX_PEND_RESET,
+     0xFFFFFFFFu, 0},
+    {"FRAME_PEND3", MTK_RX_REG_FRAME_PEND(3), ACC_W1C, MTK_RX_PEND_RESET,
+     0xFFFFFFFFu, 0},
+    {"CRC_PEND0", MTK_RX_REG_CRC_PEND(0), ACC_W1C, MTK_RX_PEND_RESET,
+     0xFFFFFFFFu, 0},
+    {"CRC_PEND1", MTK_RX_REG_CRC_PEND(1), ACC_W1C, MTK_RX_PEND_RESET,
+     0xFFFFFFFFu, 0},
+    {"CRC_PEND2", MTK_RX_REG_CRC_PEND(2), ACC_W1C, MTK_RX_PEND_RESET,
+     0xFFFFFFFFu, 0},
+    {"CRC_PEND3", MTK_RX_REG_CRC_PEND(3), ACC_W1C, MTK_RX_PEND_RESET,
+     0xFFFFFFFFu, 0},
+    {"OVR_PEND0", MTK_RX_REG_OVR_PEND(0), ACC_W1C, MTK_RX_PEND_RESET,
+     0xFFFFFFFFu, 0},
+    {"OVR_PEND1", MTK_RX_REG_OVR_PEND(1), ACC_W1C, MTK_RX_PEND_RESET,
+     0xFFFFFFFFu, 0},
+    {"OVR_PEND2", MTK_RX_REG_OVR_PEND(2), ACC_W1C, MTK_RX_PEND_RESET,
+     0xFFFFFFFFu, 0},
+    {"OVR_PEND3", MTK_RX_REG_OVR_PEND(3), ACC_W1C, MTK_RX_PEND_RESET,
+     0xFFFFFFFFu, 0},
+    {"CFG", MTK_RX_CH_CFG, ACC_RW, MTK_RX_CFG_RESET, CFG_FIELDS, 1},
+    {"CMD", MTK_RX_CH_CMD, ACC_WO, MTK_RX_CMD_RESET, MTK_RX_CMD_CLEAR_MASK, 1},
+    {"STATUS", MTK_RX_CH_STATUS, ACC_RO, MTK_RX_STATUS_RESET, 0xFFFFFFFFu, 1},
+    {"CRC_CNT", MTK_RX_CH_CRC_CNT, ACC_RW1C, MTK_RX_CNT_RESET,
+     MTK_RX_CNT_VALUE_MASK, 1},
+    {"OVR_CNT", MTK_RX_CH_OVR_CNT, ACC_RW1C, MTK_RX_CNT_RESET,
+     MTK_RX_CNT_VALUE_MASK, 1},
+    {"ABT_CNT", MTK_RX_CH_ABT_CNT, ACC_RW1C, MTK_RX_CNT_RESET,
+     MTK_RX_CNT_VALUE_MASK, 1},
+};
+
+#define ENTRY(x) {#x, (unsigned)(x)}
+
+typedef struct {
+  const char *name;
+  unsigned value;
+} const_entry;
+
+static const const_entry consts[] = {
+    ENTRY(MTK_RX_ID_VALUE),
+    ENTRY(MTK_RX_VERSION_VALUE),
+    ENTRY(MTK_RX_CH_BASE),
+    ENTRY(MTK_RX_CH_STRIDE),
+    ENTRY(MTK_RX_MAX_CHANNELS),
+    ENTRY(MTK_RX_PEND_WORDS),
+    ENTRY(MTK_RX_PARAM_CHANNELS_SHIFT),
+    ENTRY(MTK_RX_IRQ_FRAME_MASK),
+    ENTRY(MTK_RX_IRQ_CRC_MASK),
+    ENTRY(MTK_RX_IRQ_OVR_MASK),
+    ENTRY(MTK_RX_LEVELS_IN_FIFO_SHIFT),
+    ENTRY(MTK_RX_LEVELS_IN_FIFO_MASK),
+    ENTRY(MTK_RX_LEVELS_QUEUE_SHIFT),
+    ENTRY(MTK_RX_LEVELS_QUEUE_MASK),
+    ENTRY(MTK_RX_CFG_ENABLE_SHIFT),
+    ENTRY(MTK_RX_CFG_ENABLE_MASK),
+    ENTRY(MTK_RX_CFG_RATE_SHIFT),
+    ENTRY(MTK_RX_CFG_RATE_MASK),
+    ENTRY(MTK_RX_CFG_CRC_DROP_SHIFT),
+    ENTRY(MTK_RX_CFG_CRC_DROP_MASK),
+    ENTRY(MTK_RX_CFG_SQ_LEVEL_SHIFT),
+    ENTRY(MTK_RX_CFG_SQ_LEVEL_MASK),
+    ENTRY(MTK_RX_CFG_SYNC_ERR_SHIFT),
+    ENTRY(MTK_RX_CFG_SYNC_ERR_MASK),
+    ENTRY(MTK_RX_CFG_DOT_RUN_SHIFT),
+    ENTRY(MTK_RX_CFG_DOT_RUN_MASK),
+    ENTRY(MTK_RX_CMD_CLEAR_MASK),
+    ENTRY(MTK_RX_STATUS_BUSY_MASK),
+    ENTRY(MTK_RX_STATUS_LOCK_MASK),
+    ENTRY(MTK_RX_STATUS_SQ_OPEN_MASK),
+    ENTRY(MTK_RX_STATUS_CFG_PEND_MASK),
+    ENTRY(MTK_RX_STATUS_ACTIVE_MASK),
+    ENTRY(MTK_RX_STATUS_RATE_SHIFT),
+    ENTRY(MTK_RX_STATUS_RATE_MASK),
+    ENTRY(MTK_RX_STATUS_RSSI_SHIFT),
+    ENTRY(MTK_RX_STATUS_RSSI_MASK),
+    ENTRY(MTK_RX_STATUS_FREQ_SHIFT),
+    ENTRY(MTK_RX_STATUS_FREQ_MASK),
+    ENTRY(MTK_RX_CNT_VALUE_MASK),
+    ENTRY(MTK_RX_CNT_CLEAR_MASK),
+};
+
+int mtk_hdr_reg_count(void) { return (int)(sizeof regs / sizeof regs[0]); }
+
+void mtk_hdr_reg(int index, unsigned *offset, int *access, unsigned *reset,
+                 unsigned *mask, int *per_channel) {
+  const reg_entry *r = &regs[index];
+  *offset = r->offset;
+  *access = r->access;
+  *reset = r->reset;
+  *mask = r->mask;
+  *per_channel = r->per_channel;
+}
+
+/* Returns 1 and the value when the name is known, 0 otherwise */
+int mtk_hdr_const(const char *name, unsigned *value) {
+  unsigned i;
+  for (i = 0; i < sizeof consts / sizeof consts[0]; i++) {
+    if (strcmp(consts[i].name, name) == 0) {
+      *value = consts[i].value;
+      return 1;
+    }
+  }
+  *value = 0;
+  return 0;
+}
+
+unsigned mtk_hdr_ch_addr(int channel, unsigned reg) {
+  return MTK_RX_CH_ADDR(channel, reg);
+}
+
+unsigned mtk_hdr_pend_addr(int source, int word) {
+  switch (source) {
+    case 0: return MTK_RX_REG_FRAME_PEND(word);
+    case 1: return MTK_RX_REG_CRC_PEND(word);
+    default: return MTK_RX_REG_OVR_PEND(word);
+  }
+}
+
+unsigned mtk_hdr_pend_bit(int channel) { return MTK_RX_PEND_BIT(channel); }
+
+int mtk_hdr_pend_word(int channel) { return (int)MTK_RX_PEND_WORD(channel); }
+
+int mtk_hdr_reg_index(const char *name) {
+  int i;
+  for (i = 0; i < mtk_hdr_reg_count(); i++) {
+    if (strcmp(regs[i].name, name) == 0) return i;
+  }
+  return -1;
+}
