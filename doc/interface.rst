@@ -196,7 +196,7 @@ is high on the last word, which is word 2 for a frame of length 0. A frame of
 length L is 3 + ceil(L / 4) words long.
 
 0 dBFS is the power of a sample whose I and Q are both 2047, so a full-scale
-complex tone reads about 0 dBFS and a full-scale real tone -3 dBFS.
+complex tone reads -3 dBFS and a full-scale real tone -6 dBFS.
 
 6.2 Flow
 --------

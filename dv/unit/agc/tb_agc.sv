@@ -1,0 +1,511 @@
+// ============================================================================
+// tb_agc.sv : testbench of the AGC and burst detector
+// ============================================================================
+`timescale 1ns / 1ps
+`include "mtk_defs.vh"
+`include "slot_source.svh"
+
+module tb_agc #(
+    parameter NUM_CHANNELS = 8
+);
+
+  localparam SLOT = `MTK_SLOT_CYCLES;
+  localparam LATENCY = 8;
+  localparam WATCHDOG_CYCLES = 20000000;
+  localparam real TARGET_AMPLITUDE = 256.0 * 1.4142135623730951;
+  localparam real FULL_SCALE = 2047.0;
+  localparam real PI = 3.141592653589793;
+  localparam SETTLE_SYMBOLS = 8;
+  localparam BLANK_HOLD = 2;
+
+  // ==========================================================================
+  // Clock and device
+  // ==========================================================================
+  reg clk = 1'b0;
+  always #5 clk = ~clk;
+
+  reg                       rst_n;
+  reg  [NUM_CHANNELS*8-1:0] cfg_sq_level;
+  reg                       s_valid;
+  reg  [    `MTK_TAG_W-1:0] s_tag;
+  reg  [     `MTK_IN_W-1:0] s_i;
+  reg  [     `MTK_IN_W-1:0] s_q;
+  wire                      m_valid;
+  wire [    `MTK_TAG_W-1:0] m_tag;
+  wire [   `MTK_SIDE_W-1:0] m_side;
+  wire [    `MTK_AGC_W-1:0] m_i;
+  wire [    `MTK_AGC_W-1:0] m_q;
+
+  mtk_agc #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg_sq_level(cfg_sq_level),
+      .s_valid     (s_valid),
+      .s_tag       (s_tag),
+      .s_i         (s_i),
+      .s_q         (s_q),
+      .m_valid     (m_valid),
+      .m_tag       (m_tag),
+      .m_side      (m_side),
+      .m_i         (m_i),
+      .m_q         (m_q)
+  );
+
+  // ==========================================================================
+  // Output capture and watchdog
+  // ==========================================================================
+  typedef struct {
+    bit [`MTK_TAG_W-1:0]  tag;
+    bit [`MTK_SIDE_W-1:0] side;
+    int                   i;
+    int                   q;
+  } result_t;
+
+  result_t results[$];
+  longint cycle = 0;
+  bit reset_seen = 1'b1;
+  int reset_pmil;
+  int resets = 0;
+  int unsigned seed;
+  int errors = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "tb_agc seed %0d: watchdog at cycle %0d", seed, cycle);
+    end
+    reset_seen <= !rst_n;
+    if (reset_seen && m_valid) fail(0, "m_valid after a reset edge");
+    if (rst_n && m_valid) begin
+      results.push_back('{m_tag, m_side, $signed(m_i), $signed(m_q)});
+    end
+  end
+
+  // ==========================================================================
+  // Channel state of the testbench
+  // ==========================================================================
+  slot_source source;
+  real level_db[NUM_CHANNELS];
+  real phase[NUM_CHANNELS];
+  real step[NUM_CHANNELS];
+  int beats_at_level[NUM_CHANNELS];
+  int blank_left[NUM_CHANNELS];
+  bit sq_prev[NUM_CHANNELS];
+
+  // Per-beat record of the last beat sent
+  int last_i;
+  int last_q;
+  result_t last;
+
+  function automatic real amplitude(real db);
+    return FULL_SCALE * $sqrt(2.0) * $pow(10.0, db / 20.0);
+  endfunction
+
+  function automatic int quantize(real value);
+    int result;
+    result = $rtoi(value + ((value >= 0.0) ? 0.5 : -0.5));
+    if (result > 2047) result = 2047;
+    if (result < -2048) result = -2048;
+    return result;
+  endfunction
+
+  function automatic real magnitude(int i, int q);
+    return $sqrt($itor(i) * $itor(i) + $itor(q) * $itor(q));
+  endfunction
+
+  function automatic real to_db(real ratio);
+    return 20.0 * $log10(ratio);
+  endfunction
+
+  function automatic void fail(int ch, string what);
+    errors++;
+    if (errors <= 40) begin
+      $error("seed %0d channel %0d cycle %0d: %s", seed, ch, cycle, what);
+    end
+  endfunction
+
+  // One slot: drive the beat, collect its result 8 cycles later
+  task automatic send(input int ch, input bit [`MTK_TAG_W-1:0] tag, input int i, input int q);
+    s_valid <= 1'b1;
+    s_tag   <= tag;
+    s_i     <= i[`MTK_IN_W-1:0];
+    s_q     <= q[`MTK_IN_W-1:0];
+    @(posedge clk);
+    s_valid <= 1'b0;
+    s_tag   <= {$urandom, $urandom, $urandom};
+    s_i     <= $urandom;
+    s_q     <= $urandom;
+    if ($urandom_range(999) < reset_pmil) begin
+      // Reset with the beat in flight, next beat in the first cycle after
+      repeat ($urandom_range(6)) @(posedge clk);
+      rst_n <= 1'b0;
+      repeat ($urandom_range(4, 1)) @(posedge clk);
+      results.delete();
+      for (int k = 0; k < NUM_CHANNELS; k++) begin
+        source.started[k] = 1'b0;
+        beats_at_level[k] = 0;
+        blank_left[k] = 0;
+      end
+      resets++;
+      rst_n <= 1'b1;
+      @(posedge clk);
+      return;
+    end
+    repeat (SLOT - 1) @(posedge clk);
+    if (results.size() != 1) begin
+      fail(ch, $sformatf("%0d results for one beat", results.size()));
+      results.delete();
+      return;
+    end
+    last   = results.pop_front();
+    last_i = i;
+    last_q = q;
+    if (last.tag != tag) fail(ch, $sformatf("tag %h, expected %h", last.tag, tag));
+    check_common(ch, tag, i, q);
+  endtask
+
+  // Checks on every beat: clip flag, blanking pattern, squelch rule
+  function automatic void check_common(int ch, bit [`MTK_TAG_W-1:0] tag, int i, int q);
+    bit clip;
+    bit sq;
+    int rssi;
+    int open_level;
+    clip = (i == 2047) || (i == -2048) || (q == 2047) || (q == -2048);
+    if (last.side[`MTK_SIDE_CLIP] != clip) begin
+      fail(ch, $sformatf("CLIP %0d for i %0d q %0d", last.side[`MTK_SIDE_CLIP], i, q));
+    end
+    if (blank_left[ch] > 0) begin
+      if (last.i != 0 || last.q != 0) begin
+        fail(ch, $sformatf(
+             "beat %0d after an impulse not blanked: %0d %0d",
+             BLANK_HOLD + 1 - blank_left[ch],
+             last.i,
+             last.q
+             ));
+      end
+      blank_left[ch]--;
+    end
+    rssi = $signed(last.side[`MTK_SIDE_RSSI]);
+    sq = last.side[`MTK_SIDE_SQ];
+    open_level = -$signed({1'b0, cfg_sq_level[ch*8+:8]});
+    if (tag[`MTK_TAG_CLR]) sq_prev[ch] = 1'b0;
+    if (sq != (sq_prev[ch] ? (rssi > open_level - 3) : (rssi >= open_level))) begin
+      fail(ch, $sformatf(
+           "SQ %0d with RSSI %0d, previous %0d, level %0d", sq, rssi, sq_prev[ch], open_level));
+    end
+    sq_prev[ch] = sq;
+  endfunction
+
+  // Next sample of the channel's tone
+  function automatic void tone(int ch, output int i, output int q);
+    real a;
+    a = amplitude(level_db[ch]);
+    i = quantize(a * $cos(phase[ch]));
+    q = quantize(a * $sin(phase[ch]));
+    phase[ch] += step[ch];
+    if (phase[ch] > 2.0 * PI) phase[ch] -= 2.0 * PI;
+  endfunction
+
+  // Gain of the last beat as an output amplitude for the nominal input level
+  function automatic real gain_error_db(int ch);
+    real in_mag;
+    in_mag = magnitude(last_i, last_q);
+    if (in_mag == 0.0) return 0.0;
+    return to_db(magnitude(last.i, last.q) / in_mag * amplitude(level_db[ch]) / TARGET_AMPLITUDE);
+  endfunction
+
+  task automatic tone_beat(input int ch, input bit set_track, input bit reacq);
+    bit [`MTK_TAG_W-1:0] tag;
+    int i;
+    int q;
+    if (!source.started[ch]) begin
+      tag = source.clear_beat(ch, source.rate[ch]);
+    end else begin
+      tag = source.next_beat(ch, set_track, reacq);
+    end
+    tone(ch, i, q);
+    send(ch, tag, i, q);
+    beats_at_level[ch]++;
+  endtask
+
+  function automatic void set_level(int ch, real db);
+    level_db[ch] = db;
+    beats_at_level[ch] = 0;
+  endfunction
+
+  // ==========================================================================
+  // Scenario: 40 dB steps, gain settled within 8 symbols
+  // ==========================================================================
+  task automatic run_settle(int channels, int rate, int bursts);
+    real low_db;
+    real high_db;
+    real worst;
+    int  d;
+    int  settle;
+    d = slot_source::decimation(rate);
+    settle = SETTLE_SYMBOLS * 4 * d;
+    for (int ch = 0; ch < channels; ch++) begin
+      source.rate[ch] = rate;
+      set_level(ch, -45.0 + 40.0 * $itor($urandom_range(1000)) / 1000.0);
+    end
+    for (int burst = 0; burst < 2 * bursts; burst++) begin
+      // Levels alternate between the bottom and the top of the range
+      for (int ch = 0; ch < channels; ch++) begin
+        low_db  = -45.0 + 3.0 * $itor($urandom_range(100)) / 100.0;
+        high_db = low_db + 40.0;
+        set_level(ch, (burst % 2 == 0) ? high_db : low_db);
+      end
+      worst = 0.0;
+      for (int n = 0; n < settle + 200; n++) begin
+        for (int ch = 0; ch < channels; ch++) begin
+          tone_beat(ch, 1'b0, 1'b0);
+          if (beats_at_level[ch] > settle) begin
+            real error_db;
+            error_db = gain_error_db(ch);
+            if (error_db > 1.0 || error_db < -1.0) begin
+              fail(ch, $sformatf(
+                   "gain %.2f dB off %0d beats after a step to %.1f dBFS",
+                   error_db,
+                   beats_at_level[ch] - 1,
+                   level_db[ch]
+                   ));
+            end
+            if ($abs(error_db) > $abs(worst)) worst = error_db;
+          end
+        end
+      end
+      $display("step %0d: worst settled gain error %.2f dB", burst, worst);
+    end
+  endtask
+
+  // ==========================================================================
+  // Scenario: impulses blanked and kept out of the power estimate
+  // ==========================================================================
+  task automatic run_impulse(int channels);
+    int i;
+    int q;
+    int width;
+    int skipped_i;
+    int skipped_q;
+    int rssi_before;
+    real gain_before;
+    real gain_after;
+    bit [`MTK_TAG_W-1:0] tag;
+    for (int ch = 0; ch < channels; ch++) begin
+      source.rate[ch] = $urandom_range(2);
+      set_level(ch, -40.0 + 18.0 * $itor($urandom_range(100)) / 100.0);
+    end
+    repeat (400) for (int ch = 0; ch < channels; ch++) tone_beat(ch, 1'b0, 1'b0);
+    for (int hit = 0; hit < 40; hit++) begin
+      int ch;
+      ch = $urandom_range(channels - 1);
+      tone_beat(ch, 1'b0, 1'b0);
+      gain_before = magnitude(last.i, last.q) / magnitude(last_i, last_q);
+      rssi_before = $signed(last.side[`MTK_SIDE_RSSI]);
+
+      // Impulse of one to three beats, full scale or just under
+      width = $urandom_range(3, 1);
+      for (int k = 0; k < width; k++) begin
+        tag = source.next_beat(ch, 1'b0, 1'b0);
+        if ($urandom_range(1) == 1) begin
+          i = ($urandom_range(1) == 1) ? 2047 : -2048;
+          q = $signed($urandom_range(4000)) - 2000;
+          if ($urandom_range(3) == 0) begin
+            q = i;
+            i = 1500;
+          end
+        end else begin
+          i = 1900;
+          q = -1900;
+        end
+        tone(ch, skipped_i, skipped_q);
+        if (k == 0) blank_left[ch] = BLANK_HOLD + 1;
+        send(ch, tag, i, q);
+        if (k == 0 && (last.i != 0 || last.q != 0)) begin
+          fail(ch, $sformatf("impulse %0d %0d not blanked: %0d %0d", i, q, last.i, last.q));
+        end
+      end
+      for (int k = width; k <= BLANK_HOLD; k++) tone_beat(ch, 1'b0, 1'b0);
+
+      // The beat after the hold is kept, at the gain of before
+      tone_beat(ch, 1'b0, 1'b0);
+      gain_after = magnitude(last.i, last.q) / magnitude(last_i, last_q);
+      if (last.i == 0 && last.q == 0) fail(ch, "beat after the blanking hold is zero");
+      if (to_db(gain_after / gain_before) > 0.2 || to_db(gain_after / gain_before) < -0.2) begin
+        fail(ch, $sformatf(
+             "gain moved by %.2f dB across an impulse", to_db(gain_after / gain_before)));
+      end
+      if ($signed(last.side[`MTK_SIDE_RSSI]) != rssi_before) begin
+        fail(
+            ch, $sformatf(
+            "RSSI %0d after an impulse, %0d before", $signed(last.side[`MTK_SIDE_RSSI]), rssi_before
+            ));
+      end
+      repeat ($urandom_range(20, 4)) for (int k = 0; k < channels; k++) tone_beat(k, 1'b0, 1'b0);
+    end
+  endtask
+
+  // ==========================================================================
+  // Scenario: squelch hysteresis and RSSI
+  // ==========================================================================
+  task automatic run_squelch(int channels);
+    real offsets[$] = '{-10.0, 1.5, -1.5, -4.5, -1.5, 1.5, -8.0};
+    bit expect_open[$] = '{0, 1, 1, 0, 0, 1, 0};
+    int open_level;
+    int rssi;
+    for (int ch = 0; ch < channels; ch++) begin
+      cfg_sq_level[ch*8+:8] = $urandom_range(38, 20);
+      source.rate[ch] = $urandom_range(2);
+    end
+    foreach (offsets[k]) begin
+      for (int ch = 0; ch < channels; ch++) begin
+        open_level = -$signed({1'b0, cfg_sq_level[ch*8+:8]});
+        set_level(ch, $itor(open_level) + offsets[k]);
+      end
+      repeat (3000) for (int ch = 0; ch < channels; ch++) tone_beat(ch, 1'b0, 1'b0);
+      for (int ch = 0; ch < channels; ch++) begin
+        tone_beat(ch, 1'b0, 1'b0);
+        rssi = $signed(last.side[`MTK_SIDE_RSSI]);
+        if ($itor(rssi) > level_db[ch] + 1.0 || $itor(rssi) < level_db[ch] - 1.0) begin
+          fail(ch, $sformatf("RSSI %0d for a tone at %.1f dBFS", rssi, level_db[ch]));
+        end
+        if (last.side[`MTK_SIDE_SQ] != expect_open[k]) begin
+          fail(ch, $sformatf(
+               "squelch %0d at %.1f dBFS, level %0d, expected %0d",
+               last.side[`MTK_SIDE_SQ],
+               level_db[ch],
+               cfg_sq_level[ch*8+:8],
+               expect_open[k]
+               ));
+        end
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Scenario: gain frozen in tracking, released by a reacquire
+  // ==========================================================================
+  task automatic run_track(int channels);
+    real frozen[NUM_CHANNELS];
+    int frozen_rssi[NUM_CHANNELS];
+    real gain;
+    int settle;
+    for (int ch = 0; ch < channels; ch++) begin
+      source.rate[ch] = $urandom_range(2);
+      set_level(ch, -35.0 + 20.0 * $itor($urandom_range(100)) / 100.0);
+    end
+    repeat (600) for (int ch = 0; ch < channels; ch++) tone_beat(ch, 1'b0, 1'b0);
+
+    // Enter tracking at the next sample boundary
+    for (int ch = 0; ch < channels; ch++) begin
+      while (!source.track[ch]) tone_beat(ch, 1'b1, 1'b0);
+      frozen[ch] = magnitude(last.i, last.q) / magnitude(last_i, last_q);
+      frozen_rssi[ch] = $signed(last.side[`MTK_SIDE_RSSI]);
+    end
+
+    // Level changes within the blanking threshold do not move the gain
+    for (int round = 0; round < 4; round++) begin
+      for (int ch = 0; ch < channels; ch++) begin
+        set_level(ch, level_db[ch] + ((round % 2 == 0) ? 8.0 : -8.0));
+      end
+      repeat (300) begin
+        for (int ch = 0; ch < channels; ch++) begin
+          tone_beat(ch, 1'b0, 1'b0);
+          gain = magnitude(last.i, last.q) / magnitude(last_i, last_q);
+          if (last.side[`MTK_SIDE_RSSI] != frozen_rssi[ch][7:0]) begin
+            fail(ch, $sformatf(
+                 "RSSI %0d in tracking, frozen at %0d",
+                 $signed(
+                     last.side[`MTK_SIDE_RSSI]
+                 ),
+                 frozen_rssi[ch]
+                 ));
+          end
+          if ((last.i != 2047 && last.i != -2047 && last.q != 2047 && last.q != -2047) && (to_db(
+                  gain / frozen[ch]
+              ) > 0.1 || to_db(
+                  gain / frozen[ch]
+              ) < -0.1)) begin
+            fail(ch, $sformatf("gain moved by %.2f dB in tracking", to_db(gain / frozen[ch])));
+          end
+        end
+      end
+    end
+
+    // A reacquire releases the estimate, which settles again
+    for (int ch = 0; ch < channels; ch++) begin
+      set_level(ch, level_db[ch] + 8.0);
+      while (source.track[ch]) tone_beat(ch, 1'b0, 1'b1);
+      beats_at_level[ch] = 0;
+    end
+    for (int n = 0; n < 400; n++) begin
+      for (int ch = 0; ch < channels; ch++) begin
+        tone_beat(ch, 1'b0, 1'b0);
+        settle = SETTLE_SYMBOLS * 4 * slot_source::decimation(source.rate[ch]);
+        if (beats_at_level[ch] > settle && (gain_error_db(
+                ch
+            ) > 1.0 || gain_error_db(
+                ch
+            ) < -1.0)) begin
+          fail(ch, $sformatf(
+               "gain %.2f dB off %0d beats after a reacquire", gain_error_db(ch), beats_at_level[ch]
+               ));
+        end
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+  initial begin
+    string scenario;
+    int channels;
+    int rate;
+    if (!$value$plusargs("seed=%d", seed)) seed = $urandom;
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "settle";
+    if (!$value$plusargs("channels=%d", channels)) channels = 1;
+    if (!$value$plusargs("rate=%d", rate)) rate = 0;
+    if (!$value$plusargs("reset_pmil=%d", reset_pmil)) reset_pmil = 0;
+    void'($urandom(seed));
+    $display("tb_agc: %0d channels in the bank, seed %0d", NUM_CHANNELS, seed);
+    if (channels > NUM_CHANNELS) channels = NUM_CHANNELS;
+
+    source = new(NUM_CHANNELS);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      phase[ch] = 2.0 * PI * $itor($urandom_range(999)) / 1000.0;
+      step[ch] = 2.0 * PI * ($itor($urandom_range(2000)) - 1000.0) / 8000.0;
+      level_db[ch] = -20.0;
+      blank_left[ch] = 0;
+      sq_prev[ch] = 1'b0;
+      cfg_sq_level[ch*8+:8] = 8'd60;
+    end
+
+    rst_n   = 1'b0;
+    s_valid = 1'b0;
+    s_tag   = '0;
+    s_i     = '0;
+    s_q     = '0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    case (scenario)
+      "settle":  run_settle(channels, rate, 4);
+      "impulse": run_impulse(channels);
+      "squelch": run_squelch(channels);
+      "track":   run_track(channels);
+      default:   $fatal(1, "unknown scenario %s", scenario);
+    endcase
+
+    if (reset_pmil != 0) $display("%0d resets in traffic", resets);
+    if (errors != 0) begin
+      $fatal(1, "tb_agc %s seed %0d: %0d errors", scenario, seed, errors);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,423 @@
+// ============================================================================
+// mtk_agc.v : AGC, impulse blanker, clip detector and squelch
+// ============================================================================
+`include "mtk_defs.vh"
+
+module mtk_agc #(
+    parameter NUM_CHANNELS = 128
+) (
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire [NUM_CHANNELS*8-1:0] cfg_sq_level,
+    input  wire                      s_valid,
+    input  wire [    `MTK_TAG_W-1:0] s_tag,
+    input  wire [     `MTK_IN_W-1:0] s_i,
+    input  wire [     `MTK_IN_W-1:0] s_q,
+    output wire                      m_valid,
+    output wire [    `MTK_TAG_W-1:0] m_tag,
+    output wire [   `MTK_SIDE_W-1:0] m_side,
+    output wire [    `MTK_AGC_W-1:0] m_i,
+    output wire [    `MTK_AGC_W-1:0] m_q
+);
+
+  // ==========================================================================
+  // Word lengths and constants
+  // ==========================================================================
+  localparam ADDR_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
+  localparam IN_W = `MTK_IN_W;
+  localparam OUT_W = `MTK_AGC_W;
+  localparam PROD_W = 2 * IN_W;
+  localparam SQUARE_W = 2 * IN_W;
+  localparam POWER_W = 32;
+  localparam POWER_FRAC = 8;
+  localparam MSB_W = 5;
+  localparam MANT_W = 4;
+  localparam GAIN_W = IN_W;
+  localparam SHIFT_W = 4;
+  localparam GAIN_FRAC = 2;
+  localparam RSSI_W = `MTK_RSSI_W;
+  localparam RSSI_Q_W = 16;
+  localparam SQ_W = 8;
+
+  localparam BLANK_SHIFT = 4;
+  localparam BLANK_HOLD = 2;
+  localparam HOLD_W = 2;
+  localparam FAST_SHIFT = 3;
+  localparam SLOW_SHIFT = 8;
+  localparam DROP_SHIFT = 4;
+  localparam RUN_W = 3;
+  localparam SUM_W = 23;
+  localparam [POWER_W-1:0] POWER_FLOOR = 32'd1024;
+
+  localparam [RSSI_Q_W-1:0] LOG2_DB_Q8 = 16'd771;
+  localparam [RSSI_Q_W-1:0] RSSI_OFFSET_Q8 = 16'd23889;
+  localparam [RSSI_Q_W-1:0] RSSI_ROUND_Q8 = 16'd128;
+  localparam signed [RSSI_W-1:0] RSSI_MIN = -8'sd128;
+  localparam SQ_HYSTERESIS = 3;
+
+  localparam signed [PROD_W-1:0] OUT_MAX = 24'sd2047;
+  localparam signed [PROD_W-1:0] OUT_MIN = -24'sd2047;
+  localparam signed [IN_W-1:0] FULL_POS = 12'sd2047;
+  localparam signed [IN_W-1:0] FULL_NEG = -12'sd2048;
+
+  // Row of the agc bank
+  localparam ROW_POWER_LSB = 0;
+  localparam ROW_SUM_LSB = ROW_POWER_LSB + POWER_W;
+  localparam ROW_RUN_LSB = ROW_SUM_LSB + SUM_W;
+  localparam ROW_HOLD_LSB = ROW_RUN_LSB + RUN_W;
+  localparam ROW_GUARD = ROW_HOLD_LSB + HOLD_W;
+  localparam ROW_SQ = ROW_GUARD + 1;
+  localparam ROW_W = ROW_SQ + 1;
+
+  // ==========================================================================
+  // Slot pipeline, one-hot by cycle after s_valid
+  // ==========================================================================
+  reg [7:1] pipe_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pipe_reg <= 7'd0;
+    end else begin
+      pipe_reg <= {pipe_reg[6:1], s_valid};
+    end
+  end
+
+  reg m_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_valid_reg <= 1'b0;
+    end else begin
+      m_valid_reg <= pipe_reg[7];
+    end
+  end
+
+  // ==========================================================================
+  // Input capture and clip detection
+  // ==========================================================================
+  reg [`MTK_TAG_W-1:0] tag_reg;
+  reg [IN_W-1:0] i_reg;
+  reg [IN_W-1:0] q_reg;
+  reg clip_reg;
+
+  wire clip_in = (s_i == FULL_POS) || (s_i == FULL_NEG) || (s_q == FULL_POS) || (s_q == FULL_NEG);
+
+  always @(posedge clk) begin
+    if (s_valid) begin
+      tag_reg  <= s_tag;
+      i_reg    <= s_i;
+      q_reg    <= s_q;
+      clip_reg <= clip_in;
+    end
+  end
+
+  wire [ADDR_W-1:0] channel = tag_reg[ADDR_W-1:0];
+  wire              clear = tag_reg[`MTK_TAG_CLR];
+  wire              freeze = tag_reg[`MTK_TAG_TRACK] && !tag_reg[`MTK_TAG_REACQ] && !clear;
+
+  // ==========================================================================
+  // Context bank
+  // ==========================================================================
+  wire [ ROW_W-1:0] rd_data;
+  reg  [ ROW_W-1:0] row_next;
+
+  mtk_ctx_bank #(
+      .DEPTH (NUM_CHANNELS),
+      .WIDTH (ROW_W),
+      .ADDR_W(ADDR_W)
+  ) u_bank (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_en  (s_valid),
+      .rd_addr(s_tag[ADDR_W-1:0]),
+      .rd_data(rd_data),
+      .wr_en  (pipe_reg[5]),
+      .wr_addr(channel),
+      .wr_data(row_next)
+  );
+
+  // Row fields, reset values on a clear
+  reg [POWER_W-1:0] power_reg;
+  reg [  SUM_W-1:0] sum_reg;
+  reg [  RUN_W-1:0] run_reg;
+  reg [ HOLD_W-1:0] hold_reg;
+  reg               guard_reg;
+  reg               sq_reg;
+
+  always @(posedge clk) begin
+    if (pipe_reg[1]) begin
+      if (clear) begin
+        power_reg <= {POWER_W{1'b0}};
+        sum_reg   <= {SUM_W{1'b0}};
+        run_reg   <= {RUN_W{1'b0}};
+        hold_reg  <= {HOLD_W{1'b0}};
+        guard_reg <= 1'b0;
+        sq_reg    <= 1'b0;
+      end else begin
+        power_reg <= rd_data[ROW_POWER_LSB+:POWER_W];
+        sum_reg   <= rd_data[ROW_SUM_LSB+:SUM_W];
+        run_reg   <= rd_data[ROW_RUN_LSB+:RUN_W];
+        hold_reg  <= rd_data[ROW_HOLD_LSB+:HOLD_W];
+        guard_reg <= rd_data[ROW_GUARD];
+        sq_reg    <= rd_data[ROW_SQ];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Shared multiplier: I^2, Q^2, then I and Q times the gain
+  // ==========================================================================
+  reg  [GAIN_W-1:0] gain_reg;
+  wire [  IN_W-1:0] mult_a = s_valid ? s_i : (pipe_reg[1] || pipe_reg[5]) ? q_reg : i_reg;
+  wire [GAIN_W-1:0] mult_b = s_valid ? s_i : pipe_reg[1] ? q_reg : gain_reg;
+  wire [PROD_W-1:0] mult_p;
+
+  mtk_mult #(
+      .A_W(IN_W),
+      .B_W(GAIN_W)
+  ) u_mult (
+      .clk(clk),
+      .a  (mult_a),
+      .b  (mult_b),
+      .p  (mult_p)
+  );
+
+  // ==========================================================================
+  // Leading one of the power estimate
+  // ==========================================================================
+  reg [MSB_W-1:0] msb;
+  reg [MANT_W-1:0] mant;
+  // Only the bits below the leading one are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [POWER_W-1:0] power_norm = power_reg << (POWER_W - 1 - msb);
+  /* verilator lint_on UNUSEDSIGNAL */
+  integer bit_index;
+
+  always @(*) begin
+    msb = {MSB_W{1'b0}};
+    for (bit_index = 0; bit_index < POWER_W; bit_index = bit_index + 1) begin
+      if (power_reg[bit_index]) begin
+        msb = bit_index[MSB_W-1:0];
+      end
+    end
+    mant = power_norm[POWER_W-2-:MANT_W];
+  end
+
+  reg [MSB_W-1:0] msb_reg;
+  reg [MANT_W-1:0] mant_reg;
+  reg power_zero_reg;
+  reg [SQUARE_W-1:0] square_reg;
+
+  always @(posedge clk) begin
+    if (pipe_reg[2]) begin
+      msb_reg        <= msb;
+      mant_reg       <= mant;
+      power_zero_reg <= (power_reg == {POWER_W{1'b0}});
+      square_reg     <= mult_p;
+    end
+  end
+
+  // ==========================================================================
+  // Gain and RSSI tables
+  // ==========================================================================
+  // Gain mantissa 362.04 / sqrt(m) with two fraction bits, m at the centre of
+  // its bin in [1, 4), so that a component leaves with rms 256.
+  reg [GAIN_W-1:0] gain_mant;
+  wire gain_floor = (msb_reg < POWER_FRAC);
+  wire [MSB_W-1:0] exponent = gain_floor ? {MSB_W{1'b0}} : msb_reg - POWER_FRAC[MSB_W-1:0];
+  wire [SHIFT_W-1:0] gain_shift = exponent[MSB_W-1:1] + GAIN_FRAC[SHIFT_W-1:0];
+  wire [3:0] gain_index = {exponent[0], gain_floor ? 3'd0 : mant_reg[MANT_W-1-:3]};
+
+  always @(*) begin
+    case (gain_index)
+      4'd0:    gain_mant = 12'd1405;
+      4'd1:    gain_mant = 12'd1329;
+      4'd2:    gain_mant = 12'd1264;
+      4'd3:    gain_mant = 12'd1208;
+      4'd4:    gain_mant = 12'd1159;
+      4'd5:    gain_mant = 12'd1115;
+      4'd6:    gain_mant = 12'd1076;
+      4'd7:    gain_mant = 12'd1040;
+      4'd8:    gain_mant = 12'd993;
+      4'd9:    gain_mant = 12'd940;
+      4'd10:   gain_mant = 12'd894;
+      4'd11:   gain_mant = 12'd854;
+      4'd12:   gain_mant = 12'd819;
+      4'd13:   gain_mant = 12'd788;
+      4'd14:   gain_mant = 12'd761;
+      default: gain_mant = 12'd736;
+    endcase
+  end
+
+  // 10 log10 of the mantissa at the centre of its bin, 8 fraction bits
+  reg [RSSI_Q_W-1:0] log_mant;
+
+  always @(*) begin
+    case (mant_reg)
+      4'd0:    log_mant = 16'd34;
+      4'd1:    log_mant = 16'd100;
+      4'd2:    log_mant = 16'd161;
+      4'd3:    log_mant = 16'd220;
+      4'd4:    log_mant = 16'd276;
+      4'd5:    log_mant = 16'd328;
+      4'd6:    log_mant = 16'd379;
+      4'd7:    log_mant = 16'd427;
+      4'd8:    log_mant = 16'd474;
+      4'd9:    log_mant = 16'd518;
+      4'd10:   log_mant = 16'd561;
+      4'd11:   log_mant = 16'd602;
+      4'd12:   log_mant = 16'd642;
+      4'd13:   log_mant = 16'd680;
+      4'd14:   log_mant = 16'd717;
+      default: log_mant = 16'd753;
+    endcase
+  end
+
+  // The low byte is the rounded-off fraction
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RSSI_Q_W-1:0] rssi_q8 = {{(RSSI_Q_W - MSB_W) {1'b0}}, msb_reg} * LOG2_DB_Q8 + log_mant
+                                - RSSI_OFFSET_Q8 + RSSI_ROUND_Q8;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [RSSI_W-1:0] rssi = power_zero_reg ? RSSI_MIN : rssi_q8[RSSI_Q_W-1-:RSSI_W];
+
+  reg [SHIFT_W-1:0] shift_reg;
+  reg [RSSI_W-1:0] rssi_reg;
+  reg [SQUARE_W-1:0] inst_power_reg;
+
+  always @(posedge clk) begin
+    if (pipe_reg[3]) begin
+      gain_reg       <= gain_mant;
+      shift_reg      <= gain_shift;
+      rssi_reg       <= rssi;
+      inst_power_reg <= square_reg + mult_p;
+    end
+  end
+
+  // ==========================================================================
+  // Blanking and power update
+  // ==========================================================================
+  wire [POWER_W-1:0] power_ref = (power_reg < POWER_FLOOR) ? POWER_FLOOR : power_reg;
+  wire [POWER_W+BLANK_SHIFT-1:0] inst_over = {
+    {POWER_W - SQUARE_W{1'b0}}, inst_power_reg, {BLANK_SHIFT{1'b0}}
+  };
+  wire impulse = inst_over > {{BLANK_SHIFT{1'b0}}, power_ref};
+  wire [POWER_W-1:0] inst_fixed = {inst_power_reg, {POWER_FRAC{1'b0}}};
+  wire [POWER_W+DROP_SHIFT-1:0] inst_drop = {inst_fixed, {DROP_SHIFT{1'b0}}};
+  wire low = inst_drop < {{DROP_SHIFT{1'b0}}, power_reg};
+  wire attack = inst_fixed > power_reg;
+  wire [POWER_W-1:0] rise = (inst_fixed - power_reg) >> FAST_SHIFT;
+  wire [POWER_W-1:0] fall = (power_reg - inst_fixed) >> SLOW_SHIFT;
+  wire [SUM_W:0] run_total = {1'b0, sum_reg} + {{SUM_W - SQUARE_W + 1{1'b0}}, inst_power_reg};
+  wire run_full = (run_reg == {RUN_W{1'b1}});
+  wire [POWER_W-1:0] run_mean = {
+    {POWER_W - SUM_W - POWER_FRAC + RUN_W - 1{1'b0}}, run_total, {POWER_FRAC - RUN_W{1'b0}}
+  };
+
+  reg blank;
+  reg [HOLD_W-1:0] hold_next;
+  reg guard_next;
+  reg [POWER_W-1:0] power_next;
+  reg [SUM_W-1:0] sum_next;
+  reg [RUN_W-1:0] run_next;
+
+  always @(*) begin
+    if (hold_reg != {HOLD_W{1'b0}}) begin
+      blank      = 1'b1;
+      hold_next  = hold_reg - 1'b1;
+      guard_next = guard_reg;
+    end else if (impulse && !guard_reg) begin
+      blank      = 1'b1;
+      hold_next  = BLANK_HOLD[HOLD_W-1:0];
+      guard_next = 1'b1;
+    end else begin
+      blank      = 1'b0;
+      hold_next  = {HOLD_W{1'b0}};
+      guard_next = 1'b0;
+    end
+
+    power_next = power_reg;
+    sum_next   = {SUM_W{1'b0}};
+    run_next   = {RUN_W{1'b0}};
+    if (blank) begin
+      sum_next = sum_reg;
+      run_next = run_reg;
+    end else if (!freeze) begin
+      if (attack) begin
+        power_next = power_reg + rise;
+      end else if (low && run_full) begin
+        power_next = run_mean;
+      end else begin
+        power_next = power_reg - fall;
+        if (low) begin
+          sum_next = run_total[SUM_W-1:0];
+          run_next = run_reg + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Squelch with hysteresis
+  // ==========================================================================
+  localparam LEVEL_W = RSSI_W + 3;
+
+  wire [SQ_W-1:0] sq_level = cfg_sq_level[channel*SQ_W+:SQ_W];
+  wire signed [LEVEL_W-1:0] rssi_wide = {{3{rssi_reg[RSSI_W-1]}}, rssi_reg};
+  wire signed [LEVEL_W-1:0] open_level = -$signed({3'b000, sq_level});
+  wire signed [LEVEL_W-1:0] close_level = open_level - SQ_HYSTERESIS;
+  wire sq_next = sq_reg ? (rssi_wide > close_level) : (rssi_wide >= open_level);
+
+  reg blank_reg;
+  reg sq_out_reg;
+
+  always @(posedge clk) begin
+    if (pipe_reg[4]) begin
+      row_next                         <= {ROW_W{1'b0}};
+      row_next[ROW_POWER_LSB+:POWER_W] <= power_next;
+      row_next[ROW_SUM_LSB+:SUM_W]     <= sum_next;
+      row_next[ROW_RUN_LSB+:RUN_W]     <= run_next;
+      row_next[ROW_HOLD_LSB+:HOLD_W]   <= hold_next;
+      row_next[ROW_GUARD]              <= guard_next;
+      row_next[ROW_SQ]                 <= sq_next;
+      blank_reg                        <= blank;
+      sq_out_reg                       <= sq_next;
+    end
+  end
+
+  // ==========================================================================
+  // Scaling, rounding and saturation
+  // ==========================================================================
+  wire signed [PROD_W-1:0] product = mult_p;
+  wire signed [PROD_W-1:0] half = $signed({{PROD_W - 1{1'b0}}, 1'b1} << (shift_reg - 1'b1));
+  wire signed [PROD_W-1:0] scaled = (product + half) >>> shift_reg;
+  wire [OUT_W-1:0] saturated = (scaled > OUT_MAX) ? OUT_MAX[OUT_W-1:0] :
+                               (scaled < OUT_MIN) ? OUT_MIN[OUT_W-1:0] : scaled[OUT_W-1:0];
+  wire [OUT_W-1:0] sample = blank_reg ? {OUT_W{1'b0}} : saturated;
+
+  reg [OUT_W-1:0] i_out_reg;
+  reg [OUT_W-1:0] q_out_reg;
+  reg [`MTK_SIDE_W-1:0] side_reg;
+
+  always @(posedge clk) begin
+    if (pipe_reg[6]) begin
+      i_out_reg <= sample;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pipe_reg[7]) begin
+      q_out_reg                <= sample;
+      side_reg                 <= {`MTK_SIDE_W{1'b0}};
+      side_reg[`MTK_SIDE_RSSI] <= rssi_reg;
+      side_reg[`MTK_SIDE_SQ]   <= sq_out_reg;
+      side_reg[`MTK_SIDE_CLIP] <= clip_reg;
+    end
+  end
+
+  assign m_valid = m_valid_reg;
+  assign m_tag   = tag_reg;
+  assign m_side  = side_reg;
+  assign m_i     = i_out_reg;
+  assign m_q     = q_out_reg;
+
+endmodule

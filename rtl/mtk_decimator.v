@@ -1,0 +1,230 @@
+// ============================================================================
+// mtk_decimator.v : second-order CIC decimator to 4 sps
+// ============================================================================
+`include "mtk_defs.vh"
+
+module mtk_decimator #(
+    parameter NUM_CHANNELS = 128
+) (
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire                   s_valid,
+    input  wire [ `MTK_TAG_W-1:0] s_tag,
+    input  wire [`MTK_SIDE_W-1:0] s_side,
+    input  wire [ `MTK_ROT_W-1:0] s_i,
+    input  wire [ `MTK_ROT_W-1:0] s_q,
+    output wire                   m_valid,
+    output wire [ `MTK_TAG_W-1:0] m_tag,
+    output wire [`MTK_SIDE_W-1:0] m_side,
+    output wire [`MTK_LINE_W-1:0] m_i,
+    output wire [`MTK_LINE_W-1:0] m_q
+);
+
+  // ==========================================================================
+  // Word lengths and constants
+  // ==========================================================================
+  localparam ADDR_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
+  localparam IN_W = `MTK_ROT_W;
+  localparam OUT_W = `MTK_LINE_W;
+  localparam CIC_W = 16;
+  localparam ROUND_W = CIC_W + 1;
+  localparam SHIFT_W = 3;
+  localparam [SHIFT_W-1:0] SHIFT_D1 = 3'd2;
+  localparam [SHIFT_W-1:0] SHIFT_D2 = 3'd4;
+  localparam [SHIFT_W-1:0] SHIFT_D4 = 3'd6;
+  localparam signed [ROUND_W-1:0] OUT_MAX = 17'sd511;
+  localparam signed [ROUND_W-1:0] OUT_MIN = -17'sd511;
+
+  // Row of the decim bank, I stages then Q stages
+  localparam ROW_INT1 = 0;
+  localparam ROW_INT2 = 1;
+  localparam ROW_COMB1 = 2;
+  localparam ROW_COMB2 = 3;
+  localparam STAGES = 4;
+  localparam ROW_Q = STAGES;
+  localparam ROW_CLIP = 2 * STAGES * CIC_W;
+  localparam ROW_W = ROW_CLIP + 1;
+
+  // ==========================================================================
+  // Slot pipeline, one-hot by cycle after s_valid
+  // ==========================================================================
+  reg [3:1] pipe_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pipe_reg <= 3'd0;
+    end else begin
+      pipe_reg <= {pipe_reg[2:1], s_valid};
+    end
+  end
+
+  // ==========================================================================
+  // Input capture
+  // ==========================================================================
+  reg [ `MTK_TAG_W-1:0] tag_reg;
+  reg [`MTK_SIDE_W-1:0] side_in_reg;
+  reg [       IN_W-1:0] i_reg;
+  reg [       IN_W-1:0] q_reg;
+
+  always @(posedge clk) begin
+    if (s_valid) begin
+      tag_reg     <= s_tag;
+      side_in_reg <= s_side;
+      i_reg       <= s_i;
+      q_reg       <= s_q;
+    end
+  end
+
+  wire [ADDR_W-1:0] channel = tag_reg[ADDR_W-1:0];
+  wire              clear = tag_reg[`MTK_TAG_CLR];
+  wire              strobe = tag_reg[`MTK_TAG_DSTROBE];
+
+  // ==========================================================================
+  // Context bank
+  // ==========================================================================
+  wire [ ROW_W-1:0] rd_data;
+  reg  [ ROW_W-1:0] row_next;
+
+  mtk_ctx_bank #(
+      .DEPTH (NUM_CHANNELS),
+      .WIDTH (ROW_W),
+      .ADDR_W(ADDR_W)
+  ) u_bank (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_en  (s_valid),
+      .rd_addr(s_tag[ADDR_W-1:0]),
+      .rd_data(rd_data),
+      .wr_en  (pipe_reg[3]),
+      .wr_addr(channel),
+      .wr_data(row_next)
+  );
+
+  wire [ROW_W-1:0] row = clear ? {ROW_W{1'b0}} : rd_data;
+
+  // ==========================================================================
+  // Integrators, every beat
+  // ==========================================================================
+  wire [CIC_W-1:0] i_wide = {{(CIC_W - IN_W) {i_reg[IN_W-1]}}, i_reg};
+  wire [CIC_W-1:0] q_wide = {{(CIC_W - IN_W) {q_reg[IN_W-1]}}, q_reg};
+  wire [CIC_W-1:0] i_int1 = row[ROW_INT1*CIC_W+:CIC_W] + i_wide;
+  wire [CIC_W-1:0] q_int1 = row[(ROW_Q+ROW_INT1)*CIC_W+:CIC_W] + q_wide;
+  wire [CIC_W-1:0] i_int2 = row[ROW_INT2*CIC_W+:CIC_W] + i_int1;
+  wire [CIC_W-1:0] q_int2 = row[(ROW_Q+ROW_INT2)*CIC_W+:CIC_W] + q_int1;
+  wire             clip_any = row[ROW_CLIP] || side_in_reg[`MTK_SIDE_CLIP];
+
+  reg  [CIC_W-1:0] i_int1_reg;
+  reg  [CIC_W-1:0] q_int1_reg;
+  reg  [CIC_W-1:0] i_int2_reg;
+  reg  [CIC_W-1:0] q_int2_reg;
+  reg  [CIC_W-1:0] i_delay1_reg;
+  reg  [CIC_W-1:0] q_delay1_reg;
+  reg  [CIC_W-1:0] i_delay2_reg;
+  reg  [CIC_W-1:0] q_delay2_reg;
+  reg              clip_reg;
+
+  always @(posedge clk) begin
+    if (pipe_reg[1]) begin
+      i_int1_reg   <= i_int1;
+      q_int1_reg   <= q_int1;
+      i_int2_reg   <= i_int2;
+      q_int2_reg   <= q_int2;
+      i_delay1_reg <= row[ROW_COMB1*CIC_W+:CIC_W];
+      q_delay1_reg <= row[(ROW_Q+ROW_COMB1)*CIC_W+:CIC_W];
+      i_delay2_reg <= row[ROW_COMB2*CIC_W+:CIC_W];
+      q_delay2_reg <= row[(ROW_Q+ROW_COMB2)*CIC_W+:CIC_W];
+      clip_reg     <= clip_any;
+    end
+  end
+
+  // ==========================================================================
+  // Combs, on the last beat of a 4-sps sample
+  // ==========================================================================
+  wire [CIC_W-1:0] i_comb1 = i_int2_reg - i_delay1_reg;
+  wire [CIC_W-1:0] q_comb1 = q_int2_reg - q_delay1_reg;
+  wire [CIC_W-1:0] i_comb2 = i_comb1 - i_delay2_reg;
+  wire [CIC_W-1:0] q_comb2 = q_comb1 - q_delay2_reg;
+
+  reg  [CIC_W-1:0] i_cic_reg;
+  reg  [CIC_W-1:0] q_cic_reg;
+  reg              clip_out_reg;
+
+  always @(posedge clk) begin
+    if (pipe_reg[2]) begin
+      row_next                                <= {ROW_W{1'b0}};
+      row_next[ROW_INT1*CIC_W+:CIC_W]         <= i_int1_reg;
+      row_next[(ROW_Q+ROW_INT1)*CIC_W+:CIC_W] <= q_int1_reg;
+      row_next[ROW_INT2*CIC_W+:CIC_W]         <= i_int2_reg;
+      row_next[(ROW_Q+ROW_INT2)*CIC_W+:CIC_W] <= q_int2_reg;
+      if (strobe) begin
+        row_next[ROW_COMB1*CIC_W+:CIC_W]         <= i_int2_reg;
+        row_next[(ROW_Q+ROW_COMB1)*CIC_W+:CIC_W] <= q_int2_reg;
+        row_next[ROW_COMB2*CIC_W+:CIC_W]         <= i_comb1;
+        row_next[(ROW_Q+ROW_COMB2)*CIC_W+:CIC_W] <= q_comb1;
+        row_next[ROW_CLIP]                       <= 1'b0;
+      end else begin
+        row_next[ROW_COMB1*CIC_W+:CIC_W]         <= i_delay1_reg;
+        row_next[(ROW_Q+ROW_COMB1)*CIC_W+:CIC_W] <= q_delay1_reg;
+        row_next[ROW_COMB2*CIC_W+:CIC_W]         <= i_delay2_reg;
+        row_next[(ROW_Q+ROW_COMB2)*CIC_W+:CIC_W] <= q_delay2_reg;
+        row_next[ROW_CLIP]                       <= clip_reg;
+      end
+      i_cic_reg    <= i_comb2;
+      q_cic_reg    <= q_comb2;
+      clip_out_reg <= clip_reg;
+    end
+  end
+
+  // ==========================================================================
+  // Gain trim 1 / (4 D^2), rounding and saturation
+  // ==========================================================================
+  reg [SHIFT_W-1:0] shift;
+
+  always @(*) begin
+    case (tag_reg[`MTK_TAG_RATE])
+      `MTK_RATE_9K6: shift = SHIFT_D1;
+      `MTK_RATE_4K8: shift = SHIFT_D2;
+      default:       shift = SHIFT_D4;
+    endcase
+  end
+
+  wire signed [ROUND_W-1:0] half = $signed({{(ROUND_W - 1) {1'b0}}, 1'b1} << (shift - 1'b1));
+  wire signed [ROUND_W-1:0] i_scaled = ($signed({i_cic_reg[CIC_W-1], i_cic_reg}) + half) >>> shift;
+  wire signed [ROUND_W-1:0] q_scaled = ($signed({q_cic_reg[CIC_W-1], q_cic_reg}) + half) >>> shift;
+  wire [OUT_W-1:0] i_line = (i_scaled > OUT_MAX) ? OUT_MAX[OUT_W-1:0] :
+                            (i_scaled < OUT_MIN) ? OUT_MIN[OUT_W-1:0] : i_scaled[OUT_W-1:0];
+  wire [OUT_W-1:0] q_line = (q_scaled > OUT_MAX) ? OUT_MAX[OUT_W-1:0] :
+                            (q_scaled < OUT_MIN) ? OUT_MIN[OUT_W-1:0] : q_scaled[OUT_W-1:0];
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  reg m_valid_reg;
+  reg [OUT_W-1:0] i_out_reg;
+  reg [OUT_W-1:0] q_out_reg;
+  reg [`MTK_SIDE_W-1:0] side_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_valid_reg <= 1'b0;
+    end else begin
+      m_valid_reg <= pipe_reg[3] && strobe;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pipe_reg[3] && strobe) begin
+      i_out_reg                <= i_line;
+      q_out_reg                <= q_line;
+      side_reg                 <= side_in_reg;
+      side_reg[`MTK_SIDE_CLIP] <= clip_out_reg;
+    end
+  end
+
+  assign m_valid = m_valid_reg;
+  assign m_tag   = tag_reg;
+  assign m_side  = side_reg;
+  assign m_i     = i_out_reg;
+  assign m_q     = q_out_reg;
+
+endmodule

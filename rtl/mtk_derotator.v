@@ -1,0 +1,308 @@
+// ============================================================================
+// mtk_derotator.v : carrier NCO and complex derotator
+// ============================================================================
+`include "mtk_defs.vh"
+
+module mtk_derotator #(
+    parameter NUM_CHANNELS = 128
+) (
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire                   s_valid,
+    input  wire [ `MTK_TAG_W-1:0] s_tag,
+    input  wire [`MTK_SIDE_W-1:0] s_side,
+    input  wire [ `MTK_AGC_W-1:0] s_i,
+    input  wire [ `MTK_AGC_W-1:0] s_q,
+    output wire                   fll_rd_en,
+    output wire [  `MTK_CH_W-1:0] fll_rd_channel,
+    input  wire [`MTK_FLLH_W-1:0] fll_rd_data,
+    output wire                   m_valid,
+    output wire [ `MTK_TAG_W-1:0] m_tag,
+    output wire [`MTK_SIDE_W-1:0] m_side,
+    output wire [ `MTK_ROT_W-1:0] m_i,
+    output wire [ `MTK_ROT_W-1:0] m_q
+);
+
+  // ==========================================================================
+  // Word lengths and constants
+  // ==========================================================================
+  localparam ADDR_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
+  localparam IN_W = `MTK_AGC_W;
+  localparam OUT_W = `MTK_ROT_W;
+  localparam PHASE_W = 20;
+  localparam FREQ_W = 18;
+  localparam FREQ_FRAC = 4;
+  localparam ERR_W = `MTK_FLL_ERR_W;
+  localparam SIDX_W = `MTK_SIDX_W;
+  localparam HOLD_W = 2;
+  localparam [HOLD_W-1:0] FLL_SKIP = 2'd3;
+  localparam [SIDX_W-1:0] FLL_DELAY = 16'd3;
+  localparam signed [FREQ_W:0] FREQ_MAX = 19'sd98304;
+  localparam signed [FREQ_W:0] FREQ_MIN = -19'sd98304;
+
+  localparam TABLE_ADDR_W = 8;
+  localparam TABLE_W = 11;
+  localparam TRIG_W = TABLE_W + 1;
+  localparam PROD_W = IN_W + TRIG_W;
+  localparam SUM_W = PROD_W + 1;
+  localparam TRIG_FRAC = 11;
+  localparam signed [SUM_W-1:0] OUT_MAX = 25'sd2047;
+  localparam signed [SUM_W-1:0] OUT_MIN = -25'sd2047;
+  localparam signed [SUM_W-1:0] ROUND_HALF = 25'sd1024;
+
+  // Row of the nco bank
+  localparam ROW_PHASE_LSB = 0;
+  localparam ROW_FREQ_LSB = ROW_PHASE_LSB + PHASE_W;
+  localparam ROW_HOLD_LSB = ROW_FREQ_LSB + FREQ_W;
+  localparam ROW_W = ROW_HOLD_LSB + HOLD_W;
+
+  // ==========================================================================
+  // Slot pipeline, one-hot by cycle after s_valid
+  // ==========================================================================
+  reg [5:1] pipe_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pipe_reg <= 5'd0;
+    end else begin
+      pipe_reg <= {pipe_reg[4:1], s_valid};
+    end
+  end
+
+  reg m_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_valid_reg <= 1'b0;
+    end else begin
+      m_valid_reg <= pipe_reg[5];
+    end
+  end
+
+  // ==========================================================================
+  // Input capture
+  // ==========================================================================
+  reg [ `MTK_TAG_W-1:0] tag_reg;
+  reg [`MTK_SIDE_W-1:0] side_in_reg;
+  reg [       IN_W-1:0] i_reg;
+  reg [       IN_W-1:0] q_reg;
+
+  always @(posedge clk) begin
+    if (s_valid) begin
+      tag_reg     <= s_tag;
+      side_in_reg <= s_side;
+      i_reg       <= s_i;
+      q_reg       <= s_q;
+    end
+  end
+
+  wire [ADDR_W-1:0] channel = tag_reg[ADDR_W-1:0];
+  wire              clear = tag_reg[`MTK_TAG_CLR];
+  wire              restart = clear || tag_reg[`MTK_TAG_REACQ];
+  wire              first_beat = (tag_reg[`MTK_TAG_DPHASE] == {`MTK_DPHASE_W{1'b0}});
+  wire [SIDX_W-1:0] sample_index = tag_reg[`MTK_TAG_SIDX];
+
+  // ==========================================================================
+  // Context bank and FLL history read
+  // ==========================================================================
+  wire [ ROW_W-1:0] rd_data;
+  reg  [ ROW_W-1:0] row_next;
+
+  mtk_ctx_bank #(
+      .DEPTH (NUM_CHANNELS),
+      .WIDTH (ROW_W),
+      .ADDR_W(ADDR_W)
+  ) u_bank (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_en  (s_valid),
+      .rd_addr(s_tag[ADDR_W-1:0]),
+      .rd_data(rd_data),
+      .wr_en  (pipe_reg[2]),
+      .wr_addr(channel),
+      .wr_data(row_next)
+  );
+
+  assign fll_rd_en      = s_valid;
+  assign fll_rd_channel = s_tag[`MTK_TAG_CH];
+
+  // ==========================================================================
+  // FLL correction of sample n - 3
+  // ==========================================================================
+  wire [PHASE_W-1:0] phase_old = restart ? {PHASE_W{1'b0}} : rd_data[ROW_PHASE_LSB+:PHASE_W];
+  wire [FREQ_W-1:0] freq_old = restart ? {FREQ_W{1'b0}} : rd_data[ROW_FREQ_LSB+:FREQ_W];
+  wire [HOLD_W-1:0] hold_old = clear ? {HOLD_W{1'b0}} : rd_data[ROW_HOLD_LSB+:HOLD_W];
+
+  wire [SIDX_W-1:0] history_sidx = fll_rd_data[`MTK_FLLH_SIDX];
+  wire [SIDX_W-1:0] history_age = history_sidx - (sample_index - FLL_DELAY);
+  wire history_gen_ok = (fll_rd_data[`MTK_FLLH_GEN] == tag_reg[`MTK_TAG_GEN]);
+  wire fll_due = first_beat && !restart && (hold_old == {HOLD_W{1'b0}}) && history_gen_ok &&
+      (sample_index >= FLL_DELAY);
+  wire fll_present = (history_age <= 16'd2);
+
+  reg [ERR_W-1:0] correction;
+
+  always @(*) begin
+    correction = {ERR_W{1'b0}};
+    if (fll_due && fll_present) begin
+      case (history_age[1:0])
+        2'd0:    correction = fll_rd_data[`MTK_FLLH_ERR0];
+        2'd1:    correction = fll_rd_data[`MTK_FLLH_ERR1];
+        default: correction = fll_rd_data[`MTK_FLLH_ERR2];
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Frequency word, phase and skip count
+  // ==========================================================================
+  wire signed [FREQ_W:0] freq_sum = $signed(
+      {freq_old[FREQ_W-1], freq_old}
+  ) + $signed(
+      {{(FREQ_W + 1 - ERR_W) {correction[ERR_W-1]}}, correction}
+  );
+  wire [FREQ_W-1:0] freq_new = (freq_sum > FREQ_MAX) ? FREQ_MAX[FREQ_W-1:0] :
+                               (freq_sum < FREQ_MIN) ? FREQ_MIN[FREQ_W-1:0] : freq_sum[FREQ_W-1:0];
+  wire [PHASE_W-1:0] phase_next = phase_old + {{(PHASE_W - FREQ_W) {freq_new[FREQ_W-1]}}, freq_new};
+
+  reg [HOLD_W-1:0] hold_new;
+
+  always @(*) begin
+    if (restart) begin
+      hold_new = FLL_SKIP;
+    end else if (first_beat && (hold_old != {HOLD_W{1'b0}})) begin
+      hold_new = hold_old - 1'b1;
+    end else begin
+      hold_new = hold_old;
+    end
+  end
+
+  // ==========================================================================
+  // Quarter-wave table, cosine then sine
+  // ==========================================================================
+  localparam ANGLE_W = TABLE_ADDR_W + 2;
+
+  reg  [     ANGLE_W-1:0] angle_reg;
+  wire [     ANGLE_W-1:0] angle = pipe_reg[1] ? phase_old[PHASE_W-1-:ANGLE_W] : angle_reg;
+  wire [             1:0] quadrant = angle[ANGLE_W-1-:2];
+  wire [TABLE_ADDR_W-1:0] offset = angle[TABLE_ADDR_W-1:0];
+  wire                    cos_mirror = !quadrant[0];
+  wire                    cos_negate = quadrant[1] ^ quadrant[0];
+  wire                    sin_mirror = quadrant[0];
+  wire                    sin_negate = quadrant[1];
+  wire                    mirror = pipe_reg[1] ? cos_mirror : sin_mirror;
+  wire                    negate = pipe_reg[1] ? cos_negate : sin_negate;
+  wire [TABLE_ADDR_W-1:0] table_addr = mirror ? ~offset : offset;
+  wire [     TABLE_W-1:0] table_value;
+
+  mtk_sine_table #(
+      .ADDR_W (TABLE_ADDR_W),
+      .VALUE_W(TABLE_W)
+  ) u_sine_table (
+      .addr (table_addr),
+      .value(table_value)
+  );
+
+  wire [TRIG_W-1:0] trig_value = negate ? -{1'b0, table_value} : {1'b0, table_value};
+
+  reg  [TRIG_W-1:0] cos_reg;
+  reg  [TRIG_W-1:0] sin_reg;
+  reg  [FREQ_W-1:0] freq_reg;
+
+  always @(posedge clk) begin
+    if (pipe_reg[1]) begin
+      angle_reg                        <= angle;
+      cos_reg                          <= trig_value;
+      freq_reg                         <= freq_new;
+      row_next                         <= {ROW_W{1'b0}};
+      row_next[ROW_PHASE_LSB+:PHASE_W] <= phase_next;
+      row_next[ROW_FREQ_LSB+:FREQ_W]   <= freq_new;
+      row_next[ROW_HOLD_LSB+:HOLD_W]   <= hold_new;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pipe_reg[2]) begin
+      sin_reg <= trig_value;
+    end
+  end
+
+  // ==========================================================================
+  // Complex rotation by exp(-j phase)
+  // ==========================================================================
+  wire [TRIG_W-1:0] trig_operand = pipe_reg[2] ? cos_reg : sin_reg;
+  wire [PROD_W-1:0] i_product;
+  wire [PROD_W-1:0] q_product;
+
+  mtk_mult #(
+      .A_W(IN_W),
+      .B_W(TRIG_W)
+  ) u_mult_i (
+      .clk(clk),
+      .a  (i_reg),
+      .b  (trig_operand),
+      .p  (i_product)
+  );
+
+  mtk_mult #(
+      .A_W(IN_W),
+      .B_W(TRIG_W)
+  ) u_mult_q (
+      .clk(clk),
+      .a  (q_reg),
+      .b  (trig_operand),
+      .p  (q_product)
+  );
+
+  reg [PROD_W-1:0] i_cos_reg;
+  reg [PROD_W-1:0] q_cos_reg;
+
+  always @(posedge clk) begin
+    if (pipe_reg[4]) begin
+      i_cos_reg <= i_product;
+      q_cos_reg <= q_product;
+    end
+  end
+
+  wire signed [SUM_W-1:0] i_sum = $signed(
+      {i_cos_reg[PROD_W-1], i_cos_reg}
+  ) + $signed(
+      {q_product[PROD_W-1], q_product}
+  );
+  wire signed [SUM_W-1:0] q_sum = $signed(
+      {q_cos_reg[PROD_W-1], q_cos_reg}
+  ) - $signed(
+      {i_product[PROD_W-1], i_product}
+  );
+  wire signed [SUM_W-1:0] i_scaled = (i_sum + ROUND_HALF) >>> TRIG_FRAC;
+  wire signed [SUM_W-1:0] q_scaled = (q_sum + ROUND_HALF) >>> TRIG_FRAC;
+  wire [OUT_W-1:0] i_rotated = (i_scaled > OUT_MAX) ? OUT_MAX[OUT_W-1:0] :
+                               (i_scaled < OUT_MIN) ? OUT_MIN[OUT_W-1:0] : i_scaled[OUT_W-1:0];
+  wire [OUT_W-1:0] q_rotated = (q_scaled > OUT_MAX) ? OUT_MAX[OUT_W-1:0] :
+                               (q_scaled < OUT_MIN) ? OUT_MIN[OUT_W-1:0] : q_scaled[OUT_W-1:0];
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  reg [OUT_W-1:0] i_out_reg;
+  reg [OUT_W-1:0] q_out_reg;
+  reg [`MTK_SIDE_W-1:0] side_reg;
+
+  always @(posedge clk) begin
+    if (pipe_reg[5]) begin
+      i_out_reg <= i_rotated;
+      q_out_reg <= q_rotated;
+      side_reg <= side_in_reg;
+      side_reg[`MTK_SIDE_FREQ] <= {
+        {(`MTK_FREQ_W + FREQ_FRAC - FREQ_W) {freq_reg[FREQ_W-1]}}, freq_reg[FREQ_W-1:FREQ_FRAC]
+      };
+    end
+  end
+
+  assign m_valid = m_valid_reg;
+  assign m_tag   = tag_reg;
+  assign m_side  = side_reg;
+  assign m_i     = i_out_reg;
+  assign m_q     = q_out_reg;
+
+endmodule
