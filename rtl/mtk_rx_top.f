@@ -15,7 +15,10 @@ rtl/mtk_filter_mac.v
 rtl/mtk_filter_line.v
 rtl/mtk_filter_array.v
 rtl/mtk_fll_timing.v
+rtl/mtk_pll_log_table.v
 rtl/mtk_dd_pll.v
+rtl/mtk_crc16.v
+rtl/mtk_sync_search.v
 rtl/mtk_frame_sync.v
 rtl/mtk_frame_queue.v
 rtl/mtk_axis_reader.v

@@ -1,0 +1,105 @@
+// ============================================================================
+// mtk_dd_pll_checker.sv : assertions of the decision PLL
+// ============================================================================
+`include "mtk_defs.vh"
+
+module mtk_dd_pll_checker (
+    input wire                   clk,
+    input wire                   rst_n,
+    input wire                   s_valid,
+    input wire [ `MTK_TAG_W-1:0] s_tag,
+    input wire [`MTK_SIDE_W-1:0] s_side,
+    input wire                   m_valid,
+    input wire [ `MTK_TAG_W-1:0] m_tag,
+    input wire [`MTK_SIDE_W-1:0] m_side,
+    input wire                   m_bit,
+    input wire [`MTK_SOFT_W-1:0] m_soft,
+    input wire                   m_lock,
+    input wire                   m_slip,
+    input wire [ `MTK_SNR_W-1:0] m_snr,
+    input wire [`MTK_FREQ_W-1:0] m_freq
+);
+
+  localparam LATENCY = 16;
+
+  // Input contract: one sample per slot at most
+  property p_input_spacing;
+    @(posedge clk) disable iff (!rst_n) s_valid |=> !s_valid [* (LATENCY - 1)];
+  endproperty
+  a_input_spacing :
+  assert property (p_input_spacing)
+  else $error("mtk_dd_pll: s_valid closer than %0d cycles at %0t", LATENCY, $time);
+
+  // Fixed latency in both directions
+  property p_latency;
+    @(posedge clk) disable iff (!rst_n) s_valid |-> ##LATENCY m_valid;
+  endproperty
+  a_latency :
+  assert property (p_latency)
+  else $error("mtk_dd_pll: no m_valid %0d cycles after s_valid at %0t", LATENCY, $time);
+
+  property p_no_spurious_output;
+    @(posedge clk) disable iff (!rst_n) m_valid |-> $past(
+        s_valid, LATENCY
+    );
+  endproperty
+  a_no_spurious_output :
+  assert property (p_no_spurious_output)
+  else $error("mtk_dd_pll: m_valid without s_valid at %0t", $time);
+
+  // Tag and side band pass unchanged
+  property p_tag_passes;
+    @(posedge clk) disable iff (!rst_n) m_valid |-> (m_tag == $past(
+        s_tag, LATENCY
+    )) && (m_side == $past(
+        s_side, LATENCY
+    ));
+  endproperty
+  a_tag_passes :
+  assert property (p_tag_passes)
+  else $error("mtk_dd_pll: tag or side band changed at %0t", $time);
+
+  // Outputs known, decision consistent with the soft value
+  property p_known_outputs;
+    @(posedge clk) disable iff (!rst_n) m_valid |-> !$isunknown(
+        {m_bit, m_soft, m_lock, m_slip, m_snr, m_freq}
+    );
+  endproperty
+  a_known_outputs :
+  assert property (p_known_outputs)
+  else $error("mtk_dd_pll: unknown output at %0t", $time);
+
+  property p_bit_matches_soft;
+    @(posedge clk) disable iff (!rst_n)
+      m_valid && (m_soft != 0) |-> (m_bit == !m_soft[`MTK_SOFT_W-1]);
+  endproperty
+  a_bit_matches_soft :
+  assert property (p_bit_matches_soft)
+  else $error("mtk_dd_pll: decision and soft value disagree at %0t", $time);
+
+  // A slip needs tracking mode
+  property p_slip_in_track;
+    @(posedge clk) disable iff (!rst_n) m_valid && m_slip |-> m_tag[`MTK_TAG_TRACK];
+  endproperty
+  a_slip_in_track :
+  assert property (p_slip_in_track)
+  else $error("mtk_dd_pll: slip outside tracking mode at %0t", $time);
+
+endmodule
+
+bind mtk_dd_pll mtk_dd_pll_checker u_dd_pll_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .s_valid(s_valid),
+    .s_tag  (s_tag),
+    .s_side (s_side),
+    .m_valid(m_valid),
+    .m_tag  (m_tag),
+    .m_side (m_side),
+    .m_bit  (m_bit),
+    .m_soft (m_soft),
+    .m_lock (m_lock),
+    .m_slip (m_slip),
+    .m_snr  (m_snr),
+    .m_freq (m_freq)
+);

@@ -1,0 +1,602 @@
+// ============================================================================
+// mtk_dd_pll.v : decision-directed carrier PLL per symbol
+// ============================================================================
+`include "mtk_defs.vh"
+
+module mtk_dd_pll #(
+    parameter NUM_CHANNELS = 128
+) (
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire                   s_valid,
+    input  wire [ `MTK_TAG_W-1:0] s_tag,
+    input  wire [`MTK_SIDE_W-1:0] s_side,
+    input  wire [ `MTK_SYM_W-1:0] s_i,
+    input  wire [ `MTK_SYM_W-1:0] s_q,
+    output wire                   m_valid,
+    output wire [ `MTK_TAG_W-1:0] m_tag,
+    output wire [`MTK_SIDE_W-1:0] m_side,
+    output wire                   m_bit,
+    output wire [`MTK_SOFT_W-1:0] m_soft,
+    output wire                   m_lock,
+    output wire                   m_slip,
+    output wire [ `MTK_SNR_W-1:0] m_snr,
+    output wire [`MTK_FREQ_W-1:0] m_freq
+);
+
+  // ==========================================================================
+  // Widths and fields
+  // ==========================================================================
+  localparam CH_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
+  localparam SYM_W = `MTK_SYM_W;
+  localparam TRIG_W = 12;
+  localparam MULT_W = 17;
+  localparam PROD_W = 2 * MULT_W;
+  localparam LATENCY = 16;
+
+  localparam PHASE_W = 24;
+  localparam INTEG_W = 22;
+  localparam AMP_W = 24;
+  localparam AMP_FRAC = 8;
+  localparam METRIC_W = 21;
+  localparam METRIC_FRAC = 4;
+  localparam EVM_W = 40;
+  localparam EVM_FRAC = 8;
+  localparam COUNT_W = 8;
+  localparam SLIP_W = 16;
+
+  localparam ROW_PHASE_LSB = 0;
+  localparam ROW_INTEG_LSB = ROW_PHASE_LSB + PHASE_W;
+  localparam ROW_AMP_LSB = ROW_INTEG_LSB + INTEG_W;
+  localparam ROW_METRIC_LSB = ROW_AMP_LSB + AMP_W;
+  localparam ROW_LOCK_BIT = ROW_METRIC_LSB + METRIC_W;
+  localparam ROW_EVM_LSB = ROW_LOCK_BIT + 1;
+  localparam ROW_COUNT_LSB = ROW_EVM_LSB + EVM_W;
+  localparam ROW_SLIP_LSB = ROW_COUNT_LSB + COUNT_W;
+  localparam ROW_GEN_LSB = ROW_SLIP_LSB + SLIP_W;
+  localparam ROW_W = ROW_GEN_LSB + `MTK_GEN_W;
+
+  // Loop gains as left shifts of the phase error into 2^-24 turn units
+  localparam KP_SHIFT_ACQ = 8;
+  localparam KI_SHIFT_ACQ = 5;
+  localparam KP_SHIFT_TRACK = 6;
+  localparam KI_SHIFT_TRACK = 1;
+
+  localparam LOCK_SHIFT = 4;
+  localparam GEAR_MAX = 8;
+  localparam SLIP_LEAK_SHIFT = 5;
+  localparam SOFT_SHIFT = 5;
+  localparam FREQ_SHIFT_BASE = 10;
+
+  // 0.25 dB per 1/128 of a binary logarithm is 12.0412 / 128, as 1541 / 2^14
+  localparam [11:0] SNR_SCALE = 12'd1541;
+  localparam SNR_SCALE_SHIFT = 14;
+
+  localparam signed [PHASE_W:0] INTEG_MAX = (1 <<< (INTEG_W - 1)) - 1;
+  localparam signed [PHASE_W:0] INTEG_MIN = -(1 <<< (INTEG_W - 1));
+
+  // ==========================================================================
+  // Slot sequencer and input capture
+  // ==========================================================================
+  reg [    LATENCY-1:0] stage_reg;
+  reg [ `MTK_TAG_W-1:0] tag_reg;
+  reg [`MTK_SIDE_W-1:0] side_reg;
+  reg [      SYM_W-1:0] in_i_reg;
+  reg [      SYM_W-1:0] in_q_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_reg <= {LATENCY{1'b0}};
+    end else begin
+      stage_reg <= {stage_reg[LATENCY-2:0], s_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_valid) begin
+      tag_reg  <= s_tag;
+      side_reg <= s_side;
+      in_i_reg <= s_i;
+      in_q_reg <= s_q;
+    end
+  end
+
+  wire             track = tag_reg[`MTK_TAG_TRACK];
+  wire [ CH_W-1:0] channel = tag_reg[CH_W-1:0];
+
+  // ==========================================================================
+  // Context bank
+  // ==========================================================================
+  wire [ROW_W-1:0] row_rd_data;
+  wire             row_wr_en = stage_reg[10];
+  wire [ROW_W-1:0] row_wr_data;
+
+  mtk_ctx_bank #(
+      .DEPTH (NUM_CHANNELS),
+      .WIDTH (ROW_W),
+      .ADDR_W(CH_W)
+  ) u_bank (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_en  (s_valid),
+      .rd_addr(s_tag[CH_W-1:0]),
+      .rd_data(row_rd_data),
+      .wr_en  (row_wr_en),
+      .wr_addr(channel),
+      .wr_data(row_wr_data)
+  );
+
+  // A row written under another GEN is treated as cleared, so a clear takes
+  // effect even when its own symbol was not delivered
+  wire gen_changed = (row_rd_data[ROW_GEN_LSB+:`MTK_GEN_W] != tag_reg[`MTK_TAG_GEN]);
+  wire restart = tag_reg[`MTK_TAG_CLR] || tag_reg[`MTK_TAG_REACQ] || gen_changed;
+
+  // ==========================================================================
+  // Stage 1: row or reset values
+  // ==========================================================================
+  reg [PHASE_W-1:0] phase_reg;
+  reg signed [INTEG_W-1:0] integ_reg;
+  reg [AMP_W-1:0] amp_reg;
+  reg signed [METRIC_W-1:0] metric_reg;
+  reg lock_reg;
+  reg [EVM_W-1:0] evm_reg;
+  reg [COUNT_W-1:0] count_reg;
+  reg [SLIP_W-1:0] slip_ref_reg;
+
+  always @(posedge clk) begin
+    if (stage_reg[0]) begin
+      if (restart) begin
+        phase_reg    <= {PHASE_W{1'b0}};
+        integ_reg    <= {INTEG_W{1'b0}};
+        amp_reg      <= {AMP_W{1'b0}};
+        metric_reg   <= {METRIC_W{1'b0}};
+        lock_reg     <= 1'b0;
+        evm_reg      <= {EVM_W{1'b0}};
+        count_reg    <= {COUNT_W{1'b0}};
+        slip_ref_reg <= {SLIP_W{1'b0}};
+      end else begin
+        phase_reg    <= row_rd_data[ROW_PHASE_LSB+:PHASE_W];
+        integ_reg    <= row_rd_data[ROW_INTEG_LSB+:INTEG_W];
+        amp_reg      <= row_rd_data[ROW_AMP_LSB+:AMP_W];
+        metric_reg   <= row_rd_data[ROW_METRIC_LSB+:METRIC_W];
+        lock_reg     <= row_rd_data[ROW_LOCK_BIT];
+        evm_reg      <= row_rd_data[ROW_EVM_LSB+:EVM_W];
+        count_reg    <= row_rd_data[ROW_COUNT_LSB+:COUNT_W];
+        slip_ref_reg <= row_rd_data[ROW_SLIP_LSB+:SLIP_W];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stage 2: cosine and sine of the loop phase
+  // ==========================================================================
+  // The table is sampled at bin centres, so truncating the phase to ten bits
+  // leaves no mean phase error.
+  wire [       9:0] phase_index = phase_reg[PHASE_W-1-:10];
+  wire [       1:0] quadrant = phase_index[9:8];
+  wire [       7:0] bin = phase_index[7:0];
+  wire [TRIG_W-2:0] sine_mag;
+  wire [TRIG_W-2:0] cosine_mag;
+
+  mtk_sine_table #(
+      .ADDR_W (8),
+      .VALUE_W(TRIG_W - 1)
+  ) u_sine (
+      .addr (quadrant[0] ? ~bin : bin),
+      .value(sine_mag)
+  );
+
+  mtk_sine_table #(
+      .ADDR_W (8),
+      .VALUE_W(TRIG_W - 1)
+  ) u_cosine (
+      .addr (quadrant[0] ? bin : ~bin),
+      .value(cosine_mag)
+  );
+
+  wire                    sine_neg = quadrant[1];
+  wire                    cosine_neg = quadrant[1] ^ quadrant[0];
+  reg signed [TRIG_W-1:0] sine_reg;
+  reg signed [TRIG_W-1:0] cosine_reg;
+
+  always @(posedge clk) begin
+    if (stage_reg[1]) begin
+      sine_reg   <= sine_neg ? -$signed({1'b0, sine_mag}) : $signed({1'b0, sine_mag});
+      cosine_reg <= cosine_neg ? -$signed({1'b0, cosine_mag}) : $signed({1'b0, cosine_mag});
+    end
+  end
+
+  // ==========================================================================
+  // Stages 3 to 6: rotation by the loop phase, then squares for the EVM
+  // ==========================================================================
+  reg signed  [MULT_W-1:0] mult_a_x;
+  reg signed  [MULT_W-1:0] mult_a_y;
+  reg signed  [MULT_W-1:0] mult_b_x;
+  reg signed  [MULT_W-1:0] mult_b_y;
+  wire        [PROD_W-1:0] mult_a_p;
+  wire        [PROD_W-1:0] mult_b_p;
+
+  wire signed [ SYM_W-1:0] x_re = in_i_reg;
+  wire signed [ SYM_W-1:0] x_im = in_q_reg;
+  wire signed [MULT_W-1:0] x_re_wide = {x_re[SYM_W-1], x_re};
+  wire signed [MULT_W-1:0] x_im_wide = {x_im[SYM_W-1], x_im};
+  wire signed [MULT_W-1:0] cosine_wide = {{(MULT_W - TRIG_W) {cosine_reg[TRIG_W-1]}}, cosine_reg};
+  wire signed [MULT_W-1:0] sine_wide = {{(MULT_W - TRIG_W) {sine_reg[TRIG_W-1]}}, sine_reg};
+  wire signed [MULT_W-1:0] evm_re;
+  wire signed [MULT_W-1:0] evm_im;
+
+  always @(*) begin
+    mult_a_x = x_re_wide;
+    mult_a_y = cosine_wide;
+    mult_b_x = x_im_wide;
+    mult_b_y = sine_wide;
+    if (stage_reg[3]) begin
+      mult_a_x = x_im_wide;
+      mult_a_y = cosine_wide;
+      mult_b_x = x_re_wide;
+      mult_b_y = sine_wide;
+    end else if (stage_reg[6]) begin
+      mult_a_x = evm_re;
+      mult_a_y = evm_re;
+      mult_b_x = evm_im;
+      mult_b_y = evm_im;
+    end
+  end
+
+  mtk_mult #(
+      .A_W(MULT_W),
+      .B_W(MULT_W)
+  ) u_mult_a (
+      .clk(clk),
+      .a  (mult_a_x),
+      .b  (mult_a_y),
+      .p  (mult_a_p)
+  );
+
+  mtk_mult #(
+      .A_W(MULT_W),
+      .B_W(MULT_W)
+  ) u_mult_b (
+      .clk(clk),
+      .a  (mult_b_x),
+      .b  (mult_b_y),
+      .p  (mult_b_p)
+  );
+
+  // Rounded sum of the two products, 2^-11 for the table scale, saturated
+  localparam SUM_W = PROD_W + 1;
+  localparam signed [SUM_W-1:0] SYM_MAX = (1 <<< (SYM_W - 1)) - 1;
+  localparam signed [SUM_W-1:0] SYM_MIN = -(1 <<< (SYM_W - 1));
+
+  wire signed [SUM_W-1:0] rot_sum = $signed(mult_a_p) + $signed(mult_b_p);
+  wire signed [SUM_W-1:0] rot_diff = $signed(mult_a_p) - $signed(mult_b_p);
+  wire signed [SUM_W-1:0] rot_value = stage_reg[4] ? rot_sum : rot_diff;
+  // Halves round away from zero, so a negated input gives a negated output
+  wire signed [SUM_W-1:0] rot_bias = (1 <<< (TRIG_W - 2)) - {{(SUM_W - 1) {1'b0}}, rot_value[SUM_W-1]};
+  wire signed [SUM_W-1:0] rot_scaled = (rot_value + rot_bias) >>> (TRIG_W - 1);
+  wire signed [SYM_W-1:0] rot_sat = (rot_scaled > SYM_MAX) ? SYM_MAX[SYM_W-1:0] :
+                                    (rot_scaled < SYM_MIN) ? SYM_MIN[SYM_W-1:0] :
+                                    rot_scaled[SYM_W-1:0];
+  reg signed [SYM_W-1:0] y_re_reg;
+  reg signed [SYM_W-1:0] y_im_reg;
+
+  always @(posedge clk) begin
+    if (stage_reg[4]) begin
+      y_re_reg <= rot_sat;
+    end
+    if (stage_reg[5]) begin
+      y_im_reg <= rot_sat;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 7: decision, phase error and loop update
+  // ==========================================================================
+  wire decision = (y_re_reg > 0);
+  wire [SYM_W-1:0] abs_re = y_re_reg[SYM_W-1] ? -y_re_reg : y_re_reg;
+  wire [SYM_W-1:0] abs_im = y_im_reg[SYM_W-1] ? -y_im_reg : y_im_reg;
+  wire signed [SYM_W:0] y_im_wide = {y_im_reg[SYM_W-1], y_im_reg};
+  wire signed [SYM_W:0] phase_error = decision ? y_im_wide : -y_im_wide;
+
+  // Proportional and integral terms in 2^-24 turn units
+  wire signed [PHASE_W-1:0] error_wide = {
+    {(PHASE_W - SYM_W - 1) {phase_error[SYM_W]}}, phase_error
+  };
+  wire signed [ PHASE_W-1:0] prop_term = track ? (error_wide <<< KP_SHIFT_TRACK) :
+                                                 (error_wide <<< KP_SHIFT_ACQ);
+  wire signed [ PHASE_W-1:0] integ_term = track ? (error_wide <<< KI_SHIFT_TRACK) :
+                                                  (error_wide <<< KI_SHIFT_ACQ);
+  wire signed [PHASE_W-1:0] integ_wide = {{(PHASE_W - INTEG_W) {integ_reg[INTEG_W-1]}}, integ_reg};
+  wire signed [PHASE_W:0] integ_sum = integ_wide + integ_term;
+  wire signed [ INTEG_W-1:0] integ_next = (integ_sum > INTEG_MAX) ? INTEG_MAX[INTEG_W-1:0] :
+                                          (integ_sum < INTEG_MIN) ? INTEG_MIN[INTEG_W-1:0] :
+                                          integ_sum[INTEG_W-1:0];
+  wire [PHASE_W-1:0] integ_next_wide = {{(PHASE_W - INTEG_W) {integ_next[INTEG_W-1]}}, integ_next};
+  wire [PHASE_W-1:0] phase_next = phase_reg + prop_term + integ_next_wide;
+
+  // Gear of the amplitude and EVM averages, 2^-g with g = floor(log2(n + 1))
+  reg [3:0] gear;
+  wire [COUNT_W:0] count_plus = {1'b0, count_reg} + 1'b1;
+  integer gear_bit;
+
+  always @(*) begin
+    gear = 4'd0;
+    for (gear_bit = 1; gear_bit <= GEAR_MAX; gear_bit = gear_bit + 1) begin
+      if (count_plus >= (1 << gear_bit)) begin
+        gear = gear_bit[3:0];
+      end
+    end
+  end
+
+  wire [COUNT_W-1:0] count_next = (&count_reg) ? count_reg : count_plus[COUNT_W-1:0];
+
+  // Amplitude and lock metric averages. An average stays between its old
+  // value and the sample, so the carry bit of each sum is never set.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [AMP_W:0] amp_step = $signed(
+      {1'b0, abs_re, {AMP_FRAC{1'b0}}}
+  ) - $signed(
+      {1'b0, amp_reg}
+  );
+  wire signed [AMP_W:0] amp_sum = $signed({1'b0, amp_reg}) + (amp_step >>> gear);
+  wire [AMP_W-1:0] amp_next = amp_sum[AMP_W-1:0];
+
+  wire signed [SYM_W:0] metric_sample = $signed({1'b0, abs_re}) - $signed({1'b0, abs_im});
+  wire signed [METRIC_W:0] metric_step = $signed({metric_sample, {METRIC_FRAC{1'b0}}}) - metric_reg;
+  wire signed [METRIC_W:0] metric_sum = metric_reg + (metric_step >>> LOCK_SHIFT);
+  wire signed [METRIC_W-1:0] metric_next = metric_sum[METRIC_W-1:0];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // EVM samples against the stored amplitude
+  wire signed [MULT_W:0] amp_dev = $signed(
+      {2'b00, abs_re}
+  ) - $signed(
+      {1'b0, amp_reg[AMP_W-1:AMP_FRAC]}
+  );
+  assign evm_re = (amp_dev > 65535) ? 17'sd65535 : (amp_dev < -65535) ? -17'sd65535 :
+                  amp_dev[MULT_W-1:0];
+  assign evm_im = {y_im_reg[SYM_W-1], y_im_reg};
+
+  // Soft decision
+  localparam signed [SYM_W-1:0] SOFT_MAX = 127;
+  localparam signed [SYM_W-1:0] SOFT_MIN = -127;
+  wire signed [SYM_W-1:0] soft_bias = y_re_reg[SYM_W-1] ? (1 <<< SOFT_SHIFT) - 1 : 0;
+  wire signed [SYM_W-1:0] soft_scaled = (y_re_reg + soft_bias) >>> SOFT_SHIFT;
+  wire signed [`MTK_SOFT_W-1:0] soft_next = (soft_scaled > SOFT_MAX) ? SOFT_MAX[`MTK_SOFT_W-1:0] :
+                                         (soft_scaled < SOFT_MIN) ? SOFT_MIN[`MTK_SOFT_W-1:0] :
+                                         soft_scaled[`MTK_SOFT_W-1:0];
+
+  reg bit_reg;
+  reg [`MTK_SOFT_W-1:0] soft_reg;
+  reg [PHASE_W-1:0] phase_next_reg;
+  reg signed [INTEG_W-1:0] integ_next_reg;
+  reg [AMP_W-1:0] amp_next_reg;
+  reg signed [METRIC_W-1:0] metric_next_reg;
+  reg [COUNT_W-1:0] count_next_reg;
+  reg [3:0] gear_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bit_reg <= 1'b0;
+    end else if (stage_reg[6]) begin
+      bit_reg <= decision;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (stage_reg[6]) begin
+      soft_reg        <= soft_next;
+      phase_next_reg  <= phase_next;
+      integ_next_reg  <= integ_next;
+      amp_next_reg    <= amp_next;
+      metric_next_reg <= metric_next;
+      count_next_reg  <= count_next;
+      gear_reg        <= gear;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 8: lock detector and slip tracker
+  // ==========================================================================
+  // Lock compares the metric with 1/2 (on) and 1/4 (off) of the amplitude
+  wire signed [AMP_W+1:0] metric_scaled = $signed(
+      {
+        {(AMP_W + 2 - METRIC_W - AMP_FRAC + METRIC_FRAC) {metric_next_reg[METRIC_W-1]}},
+        metric_next_reg,
+        {(AMP_FRAC - METRIC_FRAC) {1'b0}}
+      }
+  );
+  wire signed [AMP_W+1:0] lock_on_level = $signed({2'b00, amp_next_reg >> 1});
+  wire signed [AMP_W+1:0] lock_off_level = $signed({2'b00, amp_next_reg >> 2});
+  wire lock_next = lock_reg ? !(metric_scaled < lock_off_level) : (metric_scaled > lock_on_level);
+
+  // The reference follows the phase that the integrator predicts and leaks
+  // towards the loop phase, so only fast excursions reach a quarter cycle.
+  wire [SLIP_W-1:0] integ_turns = {
+    {(SLIP_W + 8 - INTEG_W) {integ_next_reg[INTEG_W-1]}}, integ_next_reg[INTEG_W-1:8]
+  };
+  wire [SLIP_W-1:0] slip_predict = slip_ref_reg + integ_turns;
+  wire [SLIP_W-1:0] slip_phase = phase_next_reg[PHASE_W-1-:SLIP_W];
+  wire signed [SLIP_W-1:0] slip_offset = slip_phase - slip_predict;
+  localparam signed [SLIP_W-1:0] QUARTER = 1 <<< (SLIP_W - 2);
+  wire slip_next = track && ((slip_offset > QUARTER) || (slip_offset < -QUARTER));
+  wire signed [SLIP_W-1:0] slip_leak = slip_offset >>> SLIP_LEAK_SHIFT;
+  wire [SLIP_W-1:0] slip_ref_next = (!track || slip_next) ? slip_phase : slip_predict + slip_leak;
+
+  // Residual frequency in header units
+  wire [1:0] rate = tag_reg[`MTK_TAG_RATE];
+  // The integrator limit keeps the shifted value within 12 bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [INTEG_W-1:0] integ_units = (rate == `MTK_RATE_2K4) ? (integ_next_reg >>> (FREQ_SHIFT_BASE + 2)) :
+                                          (rate == `MTK_RATE_4K8) ? (integ_next_reg >>> (FREQ_SHIFT_BASE + 1)) :
+                                          (integ_next_reg >>> FREQ_SHIFT_BASE);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [`MTK_FREQ_W-1:0] freq_next = side_reg[`MTK_SIDE_FREQ] + integ_units[`MTK_FREQ_W-1:0];
+
+  reg lock_next_reg;
+  reg slip_reg;
+  reg [SLIP_W-1:0] slip_ref_next_reg;
+  reg [`MTK_FREQ_W-1:0] freq_reg;
+
+  // Output flags are reset so that they are known before the first symbol
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lock_next_reg <= 1'b0;
+      slip_reg      <= 1'b0;
+    end else if (stage_reg[7]) begin
+      lock_next_reg <= lock_next;
+      slip_reg      <= slip_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (stage_reg[7]) begin
+      slip_ref_next_reg <= slip_ref_next;
+      freq_reg          <= freq_next;
+    end
+  end
+
+  // ==========================================================================
+  // Stages 9 and 10: EVM sample, then its average
+  // ==========================================================================
+  wire [PROD_W-1:0] square_sum = mult_a_p + mult_b_p;
+  reg  [      31:0] square_reg;
+
+  always @(posedge clk) begin
+    if (stage_reg[8]) begin
+      square_reg <= (|square_sum[PROD_W-1:32]) ? 32'hFFFF_FFFF : square_sum[31:0];
+    end
+  end
+
+  wire signed [EVM_W:0] evm_step = $signed(
+      {1'b0, square_reg, {EVM_FRAC{1'b0}}}
+  ) - $signed(
+      {1'b0, evm_reg}
+  );
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [EVM_W:0] evm_sum = $signed({1'b0, evm_reg}) + (evm_step >>> gear_reg);
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [EVM_W-1:0] evm_next_reg;
+
+  always @(posedge clk) begin
+    if (stage_reg[9]) begin
+      evm_next_reg <= evm_sum[EVM_W-1:0];
+    end
+  end
+
+  // ==========================================================================
+  // Stage 11: logarithms of the amplitude and the EVM
+  // ==========================================================================
+  localparam LOG_W = 12;
+  localparam MANT_W = 6;
+  localparam LOG_FRAC = 7;
+
+  wire    [15:0] amp_int = amp_next_reg[AMP_W-1:AMP_FRAC];
+  wire    [31:0] evm_int = evm_next_reg[EVM_W-1:EVM_FRAC];
+  reg     [ 4:0] amp_msb;
+  reg     [ 4:0] evm_msb;
+  integer        msb_bit;
+  integer        lsb_bit;
+
+  always @(*) begin
+    amp_msb = 5'd0;
+    for (msb_bit = 1; msb_bit < 16; msb_bit = msb_bit + 1) begin
+      if (amp_int[msb_bit]) begin
+        amp_msb = msb_bit[4:0];
+      end
+    end
+  end
+
+  always @(*) begin
+    evm_msb = 5'd0;
+    for (lsb_bit = 1; lsb_bit < 32; lsb_bit = lsb_bit + 1) begin
+      if (evm_int[lsb_bit]) begin
+        evm_msb = lsb_bit[4:0];
+      end
+    end
+  end
+
+  // Only the six bits below the leading one are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] amp_norm = {amp_int, 16'd0} << (5'd15 - amp_msb[3:0]);
+  wire [31:0] evm_norm = evm_int << (5'd31 - evm_msb);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [MANT_W-1:0] amp_mant = amp_norm[30-:MANT_W];
+  wire [MANT_W-1:0] evm_mant = evm_norm[30-:MANT_W];
+  wire [LOG_FRAC-1:0] amp_frac;
+  wire [LOG_FRAC-1:0] evm_frac;
+
+  mtk_pll_log_table u_log_amp (
+      .mantissa(amp_mant),
+      .fraction(amp_frac)
+  );
+
+  mtk_pll_log_table u_log_evm (
+      .mantissa(evm_mant),
+      .fraction(evm_frac)
+  );
+
+  reg [LOG_W-1:0] amp_log_reg;
+  reg [LOG_W-1:0] evm_log_reg;
+  reg             amp_zero_reg;
+  reg             evm_zero_reg;
+
+  always @(posedge clk) begin
+    if (stage_reg[10]) begin
+      amp_log_reg  <= {amp_msb, amp_frac};
+      evm_log_reg  <= {evm_msb, evm_frac};
+      amp_zero_reg <= ~|amp_int;
+      evm_zero_reg <= ~|evm_int;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 12: SNR in 0.25 dB units
+  // ==========================================================================
+  wire signed [LOG_W+1:0] log_ratio = $signed(
+      {1'b0, amp_log_reg, 1'b0}
+  ) - $signed(
+      {2'b00, evm_log_reg}
+  );
+  wire signed [LOG_W+13:0] snr_product = log_ratio * $signed({1'b0, SNR_SCALE[11:0]});
+  wire signed [LOG_W+13:0] snr_scaled = (snr_product + (1 <<< (SNR_SCALE_SHIFT - 1))) >>> SNR_SCALE_SHIFT;
+  wire [`MTK_SNR_W-1:0] snr_next = amp_zero_reg ? 8'd0 :
+                                   evm_zero_reg ? 8'd255 :
+                                   (snr_scaled < 0) ? 8'd0 :
+                                   (snr_scaled > 255) ? 8'd255 :
+                                   snr_scaled[7:0];
+  reg [`MTK_SNR_W-1:0] snr_reg;
+
+  always @(posedge clk) begin
+    if (stage_reg[11]) begin
+      snr_reg <= snr_next;
+    end
+  end
+
+  // ==========================================================================
+  // Write back
+  // ==========================================================================
+  assign row_wr_data[ROW_PHASE_LSB+:PHASE_W]   = phase_next_reg;
+  assign row_wr_data[ROW_INTEG_LSB+:INTEG_W]   = integ_next_reg;
+  assign row_wr_data[ROW_AMP_LSB+:AMP_W]       = amp_next_reg;
+  assign row_wr_data[ROW_METRIC_LSB+:METRIC_W] = metric_next_reg;
+  assign row_wr_data[ROW_LOCK_BIT]             = lock_next_reg;
+  assign row_wr_data[ROW_EVM_LSB+:EVM_W]       = evm_next_reg;
+  assign row_wr_data[ROW_COUNT_LSB+:COUNT_W]   = count_next_reg;
+  assign row_wr_data[ROW_SLIP_LSB+:SLIP_W]     = slip_ref_next_reg;
+  assign row_wr_data[ROW_GEN_LSB+:`MTK_GEN_W]  = tag_reg[`MTK_TAG_GEN];
+
+  // ==========================================================================
+  // Outputs, held from stage 12 until the next symbol
+  // ==========================================================================
+  assign m_valid                               = stage_reg[LATENCY-1];
+  assign m_tag                                 = tag_reg;
+  assign m_side                                = side_reg;
+  assign m_bit                                 = bit_reg;
+  assign m_soft                                = soft_reg;
+  assign m_lock                                = lock_next_reg;
+  assign m_slip                                = slip_reg;
+  assign m_snr                                 = snr_reg;
+  assign m_freq                                = freq_reg;
+
+endmodule
