@@ -1,0 +1,22 @@
++incdir+rtl
+-f dv/models/models.f
+rtl/mtk_sram_1p.v
+rtl/mtk_sram_2p.v
+rtl/mtk_ctx_bank.v
+rtl/mtk_mult.v
+rtl/mtk_filter_coeffs.v
+rtl/mtk_filter_clip.v
+rtl/mtk_filter_mac.v
+rtl/mtk_filter_line.v
+rtl/mtk_filter_array.v
+rtl/mtk_timing_sincos.v
+rtl/mtk_timing_loop.v
+rtl/mtk_farrow.v
+rtl/mtk_fll_timing.v
+dv/checkers/mtk_ctx_bank_checker.sv
+dv/checkers/mtk_sram_bank_checker.sv
+dv/checkers/mtk_filter_array_checker.sv
+dv/checkers/mtk_fll_timing_checker.sv
+dv/unit/fll_timing/tb_fll_timing_lock.sv
+dv/unit/fll_timing/tb_fll_timing_fll.sv
+dv/unit/fll_timing/tb_fll_timing_chain.sv

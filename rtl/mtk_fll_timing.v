@@ -1,0 +1,311 @@
+// ============================================================================
+// mtk_fll_timing.v : band-edge FLL, timing recovery and interpolation
+// ============================================================================
+`include "mtk_defs.vh"
+
+module mtk_fll_timing #(
+    parameter NUM_CHANNELS = 128
+) (
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire                   s_valid,
+    input  wire [ `MTK_TAG_W-1:0] s_tag,
+    input  wire [`MTK_SIDE_W-1:0] s_side,
+    input  wire [`MTK_FILT_W-1:0] s_mf_i,
+    input  wire [`MTK_FILT_W-1:0] s_mf_q,
+    input  wire [`MTK_FILT_W-1:0] s_narrow_a_i,
+    input  wire [`MTK_FILT_W-1:0] s_narrow_a_q,
+    input  wire [`MTK_FILT_W-1:0] s_narrow_b_i,
+    input  wire [`MTK_FILT_W-1:0] s_narrow_b_q,
+    input  wire [`MTK_FILT_W-1:0] s_wide_a_i,
+    input  wire [`MTK_FILT_W-1:0] s_wide_a_q,
+    input  wire [`MTK_FILT_W-1:0] s_wide_b_i,
+    input  wire [`MTK_FILT_W-1:0] s_wide_b_q,
+    input  wire                   fll_rd_en,
+    input  wire [  `MTK_CH_W-1:0] fll_rd_channel,
+    output wire [`MTK_FLLH_W-1:0] fll_rd_data,
+    output wire                   m_valid,
+    output wire [ `MTK_TAG_W-1:0] m_tag,
+    output wire [`MTK_SIDE_W-1:0] m_side,
+    output wire [ `MTK_SYM_W-1:0] m_i,
+    output wire [ `MTK_SYM_W-1:0] m_q
+);
+
+  // ==========================================================================
+  // Widths and timing bank row
+  // ==========================================================================
+  localparam CH_W = `MTK_CH_W;
+  localparam X_W = `MTK_FILT_W;
+  localparam FLL_W = `MTK_FLL_ERR_W;
+  localparam PHASE_W = 24;
+  localparam INT_W = 24;
+  localparam POWER_W = 24;
+  localparam LAST_STAGE = 16;
+  localparam WRITE_STAGE = 14;
+  localparam HIST_STAGE = 8;
+
+  localparam PHASE_LSB = 0;
+  localparam WRAP_BIT = PHASE_LSB + PHASE_W;
+  localparam INT_LSB = WRAP_BIT + 1;
+  localparam POWER_LSB = INT_LSB + INT_W;
+  localparam HIST_LSB = POWER_LSB + POWER_W;
+  localparam HIST_W = 6 * X_W;
+  localparam FLL_LSB = HIST_LSB + HIST_W;
+  localparam STATE_W = FLL_LSB + 2 * FLL_W;
+
+  // ==========================================================================
+  // Slot sequence
+  // ==========================================================================
+  reg  [LAST_STAGE:1] stage_reg;
+  wire [LAST_STAGE:0] stage = {stage_reg, s_valid};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_reg <= {LAST_STAGE{1'b0}};
+    end else begin
+      stage_reg <= stage[LAST_STAGE-1:0];
+    end
+  end
+
+  // ==========================================================================
+  // Input capture
+  // ==========================================================================
+  // s_valid is at most once in 16 cycles, so one register per field holds
+  // the sample until its result leaves.
+  reg [`MTK_TAG_W-1:0] tag_reg;
+  reg [`MTK_SIDE_W-1:0] side_reg;
+  reg [X_W-1:0] mf_i_reg;
+  reg [X_W-1:0] mf_q_reg;
+  reg [X_W-1:0] narrow_a_i_reg;
+  reg [X_W-1:0] narrow_a_q_reg;
+  reg [X_W-1:0] narrow_b_i_reg;
+  reg [X_W-1:0] narrow_b_q_reg;
+  reg [X_W-1:0] fll_a_i_reg;
+  reg [X_W-1:0] fll_a_q_reg;
+  reg [X_W-1:0] fll_b_i_reg;
+  reg [X_W-1:0] fll_b_q_reg;
+  reg fll_narrow_reg;
+
+  // Narrow pair in tracking, and always at 9.6 kbaud
+  wire use_narrow = s_tag[`MTK_TAG_TRACK] || (s_tag[`MTK_TAG_RATE] == `MTK_RATE_9K6);
+
+  always @(posedge clk) begin
+    if (s_valid) begin
+      tag_reg        <= s_tag;
+      side_reg       <= s_side;
+      mf_i_reg       <= s_mf_i;
+      mf_q_reg       <= s_mf_q;
+      narrow_a_i_reg <= s_narrow_a_i;
+      narrow_a_q_reg <= s_narrow_a_q;
+      narrow_b_i_reg <= s_narrow_b_i;
+      narrow_b_q_reg <= s_narrow_b_q;
+      fll_a_i_reg    <= use_narrow ? s_narrow_a_i : s_wide_a_i;
+      fll_a_q_reg    <= use_narrow ? s_narrow_a_q : s_wide_a_q;
+      fll_b_i_reg    <= use_narrow ? s_narrow_b_i : s_wide_b_i;
+      fll_b_q_reg    <= use_narrow ? s_narrow_b_q : s_wide_b_q;
+      fll_narrow_reg <= use_narrow;
+    end
+  end
+
+  wire [   CH_W-1:0] channel = tag_reg[`MTK_TAG_CH];
+  wire               clear = tag_reg[`MTK_TAG_CLR];
+  wire               reacquire = tag_reg[`MTK_TAG_REACQ];
+
+  // ==========================================================================
+  // Timing bank
+  // ==========================================================================
+  wire [STATE_W-1:0] bank_rd_data;
+  wire [STATE_W-1:0] bank_wr_data;
+
+  mtk_ctx_bank #(
+      .DEPTH (NUM_CHANNELS),
+      .WIDTH (STATE_W),
+      .ADDR_W(CH_W)
+  ) u_timing_bank (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_en  (s_valid),
+      .rd_addr(s_tag[`MTK_TAG_CH]),
+      .rd_data(bank_rd_data),
+      .wr_en  (stage[WRITE_STAGE]),
+      .wr_addr(channel),
+      .wr_data(bank_wr_data)
+  );
+
+  // Reset values: a clear zeroes the row, a reacquire only the loops
+  reg [STATE_W-1:0] state_reg;
+  reg [STATE_W-1:0] state_next;
+
+  always @(*) begin
+    state_next = bank_rd_data;
+    if (clear) begin
+      state_next = {STATE_W{1'b0}};
+    end else if (reacquire) begin
+      state_next[PHASE_LSB+:PHASE_W] = {PHASE_W{1'b0}};
+      state_next[WRAP_BIT]           = 1'b0;
+      state_next[INT_LSB+:INT_W]     = {INT_W{1'b0}};
+      state_next[FLL_LSB+:2*FLL_W]   = {(2 * FLL_W) {1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (stage[1]) begin
+      state_reg <= state_next;
+    end
+  end
+
+  wire [PHASE_W-1:0] phase = state_reg[PHASE_LSB+:PHASE_W];
+  wire               strobe = state_reg[WRAP_BIT];
+  wire [  INT_W-1:0] integrator = state_reg[INT_LSB+:INT_W];
+  wire [POWER_W-1:0] power = state_reg[POWER_LSB+:POWER_W];
+  wire [    X_W-1:0] hist0_i = state_reg[HIST_LSB+0*X_W+:X_W];
+  wire [    X_W-1:0] hist0_q = state_reg[HIST_LSB+1*X_W+:X_W];
+  wire [    X_W-1:0] hist1_i = state_reg[HIST_LSB+2*X_W+:X_W];
+  wire [    X_W-1:0] hist1_q = state_reg[HIST_LSB+3*X_W+:X_W];
+  wire [    X_W-1:0] hist2_i = state_reg[HIST_LSB+4*X_W+:X_W];
+  wire [    X_W-1:0] hist2_q = state_reg[HIST_LSB+5*X_W+:X_W];
+  wire [  FLL_W-1:0] fll_prev0 = state_reg[FLL_LSB+:FLL_W];
+  wire [  FLL_W-1:0] fll_prev1 = state_reg[FLL_LSB+FLL_W+:FLL_W];
+
+  // ==========================================================================
+  // FLL error and timing loop
+  // ==========================================================================
+  wire [  FLL_W-1:0] fll_correction;
+  wire [PHASE_W-1:0] phase_next;
+  wire               wrap_next;
+  wire [  INT_W-1:0] integrator_next;
+  wire [POWER_W-1:0] power_next;
+
+  mtk_timing_loop #(
+      .PHASE_W(PHASE_W),
+      .INT_W  (INT_W),
+      .POWER_W(POWER_W)
+  ) u_timing_loop (
+      .clk            (clk),
+      .stage          (stage),
+      .track          (tag_reg[`MTK_TAG_TRACK]),
+      .rate           (tag_reg[`MTK_TAG_RATE]),
+      .fll_narrow     (fll_narrow_reg),
+      .narrow_a_i     (narrow_a_i_reg),
+      .narrow_a_q     (narrow_a_q_reg),
+      .narrow_b_i     (narrow_b_i_reg),
+      .narrow_b_q     (narrow_b_q_reg),
+      .fll_a_i        (fll_a_i_reg),
+      .fll_a_q        (fll_a_q_reg),
+      .fll_b_i        (fll_b_i_reg),
+      .fll_b_q        (fll_b_q_reg),
+      .phase          (phase),
+      .integrator     (integrator),
+      .power          (power),
+      .fll_correction (fll_correction),
+      .phase_next     (phase_next),
+      .wrap_next      (wrap_next),
+      .integrator_next(integrator_next),
+      .power_next     (power_next)
+  );
+
+  // ==========================================================================
+  // Interpolator
+  // ==========================================================================
+  wire [`MTK_SYM_W-1:0] symbol_i;
+  wire [`MTK_SYM_W-1:0] symbol_q;
+
+  mtk_farrow u_farrow (
+      .clk  (clk),
+      .stage(stage),
+      .x0_i (hist2_i),
+      .x0_q (hist2_q),
+      .x1_i (hist1_i),
+      .x1_q (hist1_q),
+      .x2_i (hist0_i),
+      .x2_q (hist0_q),
+      .x3_i (mf_i_reg),
+      .x3_q (mf_q_reg),
+      .lag  (phase[PHASE_W-1:PHASE_W-14]),
+      .y_i  (symbol_i),
+      .y_q  (symbol_q)
+  );
+
+  // ==========================================================================
+  // Row write-back
+  // ==========================================================================
+  assign bank_wr_data = {
+    fll_prev0,
+    fll_correction,
+    hist1_q,
+    hist1_i,
+    hist0_q,
+    hist0_i,
+    mf_q_reg,
+    mf_i_reg,
+    power_next,
+    integrator_next,
+    wrap_next,
+    phase_next
+  };
+
+  // ==========================================================================
+  // FLL history
+  // ==========================================================================
+  // The write waits one cycle when the derotator reads the same row, which
+  // the two-port RAM does not allow.
+  reg                    hist_pending_reg;
+  reg  [       CH_W-1:0] hist_addr_reg;
+  reg  [`MTK_FLLH_W-1:0] hist_data_reg;
+
+  wire                   hist_conflict = fll_rd_en && (fll_rd_channel == hist_addr_reg);
+  wire                   hist_wr_en = hist_pending_reg && !hist_conflict;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hist_pending_reg <= 1'b0;
+    end else if (stage[HIST_STAGE]) begin
+      hist_pending_reg <= 1'b1;
+    end else if (hist_wr_en) begin
+      hist_pending_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (stage[HIST_STAGE]) begin
+      hist_addr_reg <= channel;
+      hist_data_reg <= {
+        tag_reg[`MTK_TAG_GEN], tag_reg[`MTK_TAG_SIDX], fll_prev1, fll_prev0, fll_correction
+      };
+    end
+  end
+
+  mtk_sram_2p #(
+      .DEPTH (NUM_CHANNELS),
+      .WIDTH (`MTK_FLLH_W),
+      .ADDR_W(CH_W)
+  ) u_fll_history (
+      .clk    (clk),
+      .wr_en  (hist_wr_en),
+      .wr_addr(hist_addr_reg),
+      .wr_data(hist_data_reg),
+      .rd_en  (fll_rd_en),
+      .rd_addr(fll_rd_channel),
+      .rd_data(fll_rd_data)
+  );
+
+  // ==========================================================================
+  // Symbol output
+  // ==========================================================================
+  reg m_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_valid_reg <= 1'b0;
+    end else begin
+      m_valid_reg <= stage[LAST_STAGE-1] && strobe;
+    end
+  end
+
+  assign m_valid = m_valid_reg;
+  assign m_tag   = tag_reg;
+  assign m_side  = side_reg;
+  assign m_i     = symbol_i;
+  assign m_q     = symbol_q;
+
+endmodule

@@ -1,0 +1,428 @@
+// ============================================================================
+// mtk_timing_loop.v : band-edge FLL error and timing recovery loop
+// ============================================================================
+`include "mtk_defs.vh"
+
+module mtk_timing_loop #(
+    parameter PHASE_W = 24,
+    parameter INT_W   = 24,
+    parameter POWER_W = 24
+) (
+    input  wire                      clk,
+    // The slot sequence is shared, and each block uses only its own cycles
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [              16:0] stage,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                      track,
+    input  wire [   `MTK_RATE_W-1:0] rate,
+    input  wire                      fll_narrow,
+    input  wire [   `MTK_FILT_W-1:0] narrow_a_i,
+    input  wire [   `MTK_FILT_W-1:0] narrow_a_q,
+    input  wire [   `MTK_FILT_W-1:0] narrow_b_i,
+    input  wire [   `MTK_FILT_W-1:0] narrow_b_q,
+    input  wire [   `MTK_FILT_W-1:0] fll_a_i,
+    input  wire [   `MTK_FILT_W-1:0] fll_a_q,
+    input  wire [   `MTK_FILT_W-1:0] fll_b_i,
+    input  wire [   `MTK_FILT_W-1:0] fll_b_q,
+    input  wire [       PHASE_W-1:0] phase,
+    input  wire [         INT_W-1:0] integrator,
+    input  wire [       POWER_W-1:0] power,
+    output wire [`MTK_FLL_ERR_W-1:0] fll_correction,
+    output wire [       PHASE_W-1:0] phase_next,
+    output wire                      wrap_next,
+    output wire [         INT_W-1:0] integrator_next,
+    output wire [       POWER_W-1:0] power_next
+);
+
+  // ==========================================================================
+  // Widths and loop constants
+  // ==========================================================================
+  localparam X_W = `MTK_FILT_W;
+  localparam PROD_W = 2 * X_W;
+  localparam POW_W = PROD_W + 1;
+  localparam SUM_W = PROD_W + 2;
+  localparam FLL_E_W = PROD_W + 1;
+  localparam FLL_W = `MTK_FLL_ERR_W;
+  localparam NORM_W = 16;
+  localparam TRIG_W = 12;
+  localparam ERR_W = 16;
+  localparam SHIFT_W = 5;
+
+  // Error scaling, as right shifts of 4 Im(A conj(B))
+  localparam FLL_SCALE_NARROW = 13;
+  localparam FLL_SCALE_WIDE = 12;
+  localparam FLL_GAIN_ACQ = 0;
+  localparam FLL_GAIN_TRACK = 3;
+
+  // Power average: P / 256, attack 1/4, decay 1/32
+  localparam POWER_DROP = 8;
+  localparam POWER_ATTACK = 2;
+  localparam POWER_DECAY = 5;
+
+  // Normalised terms keep NORM_SPAN bits below the average's leading one
+  localparam NORM_SPAN = 4;
+
+  // Rotation: quarter-cycle offset, 2^-8 cycle steps
+  localparam ERR_SHIFT = 12;
+
+  // Proportional and integral gains as left shifts of the error
+  localparam KP_ACQ = 6;
+  localparam KP_TRACK = 3;
+  localparam KI_ACQ = 2;
+  localparam KI_TRACK = 0;
+  localparam INT_FRAC = 8;
+  localparam KP_W = ERR_W + KP_ACQ + 1;
+  localparam NCO_W = PHASE_W + 2;
+
+  // ==========================================================================
+  // Shared multipliers
+  // ==========================================================================
+  // Issue 1 to 3: narrow pair powers and cross product. Issue 4: FLL error.
+  // Issue 8: rotation of the symbol-rate line.
+  reg [X_W-1:0] mult0_a;
+  reg [X_W-1:0] mult0_b;
+  reg [X_W-1:0] mult1_a;
+  reg [X_W-1:0] mult1_b;
+  wire [PROD_W-1:0] mult0_p;
+  wire [PROD_W-1:0] mult1_p;
+
+  reg signed [NORM_W-1:0] x_norm_reg;
+  reg signed [NORM_W-1:0] y_norm_reg;
+  reg signed [TRIG_W-1:0] cos_reg;
+  reg signed [TRIG_W-1:0] sin_reg;
+
+  always @(*) begin
+    mult0_a = narrow_a_i;
+    mult0_b = narrow_a_i;
+    mult1_a = narrow_b_i;
+    mult1_b = narrow_b_i;
+    if (stage[2]) begin
+      mult0_a = narrow_a_q;
+      mult0_b = narrow_a_q;
+      mult1_a = narrow_b_q;
+      mult1_b = narrow_b_q;
+    end else if (stage[3]) begin
+      mult0_a = narrow_a_i;
+      mult0_b = narrow_b_i;
+      mult1_a = narrow_a_q;
+      mult1_b = narrow_b_q;
+    end else if (stage[4]) begin
+      mult0_a = fll_a_q;
+      mult0_b = fll_b_i;
+      mult1_a = fll_a_i;
+      mult1_b = fll_b_q;
+    end else if (stage[8]) begin
+      mult0_a = y_norm_reg;
+      mult0_b = {{(X_W - TRIG_W) {cos_reg[TRIG_W-1]}}, cos_reg};
+      mult1_a = x_norm_reg;
+      mult1_b = {{(X_W - TRIG_W) {sin_reg[TRIG_W-1]}}, sin_reg};
+    end
+  end
+
+  mtk_mult #(
+      .A_W(X_W),
+      .B_W(X_W)
+  ) u_mult0 (
+      .clk(clk),
+      .a  (mult0_a),
+      .b  (mult0_b),
+      .p  (mult0_p)
+  );
+
+  mtk_mult #(
+      .A_W(X_W),
+      .B_W(X_W)
+  ) u_mult1 (
+      .clk(clk),
+      .a  (mult1_a),
+      .b  (mult1_b),
+      .p  (mult1_p)
+  );
+
+  wire signed [PROD_W-1:0] product0 = mult0_p;
+  wire signed [PROD_W-1:0] product1 = mult1_p;
+
+  // ==========================================================================
+  // Powers and cross product of the narrow pair
+  // ==========================================================================
+  reg [PROD_W-1:0] square_a_reg;
+  reg [PROD_W-1:0] square_b_reg;
+  reg [POW_W-1:0] power_a_reg;
+  reg [POW_W-1:0] power_b_reg;
+  reg signed [SUM_W-1:0] diff_reg;
+  reg signed [SUM_W-1:0] cross_reg;
+  reg [SUM_W-POWER_DROP-1:0] total_reg;
+
+  // The average keeps P / 256
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SUM_W-1:0] total_sum = {1'b0, power_a_reg} + {1'b0, power_b_reg};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [ SUM_W-1:0] cross_sum = {{2{product0[PROD_W-1]}}, product0} +
+      {{2{product1[PROD_W-1]}}, product1};
+
+  always @(posedge clk) begin
+    if (stage[3]) begin
+      square_a_reg <= mult0_p;
+      square_b_reg <= mult1_p;
+    end
+    if (stage[4]) begin
+      power_a_reg <= {1'b0, square_a_reg} + {1'b0, mult0_p};
+      power_b_reg <= {1'b0, square_b_reg} + {1'b0, mult1_p};
+    end
+    if (stage[5]) begin
+      diff_reg  <= {1'b0, power_a_reg} - {1'b0, power_b_reg};
+      total_reg <= total_sum[SUM_W-1:POWER_DROP];
+      cross_reg <= cross_sum <<< 1;
+    end
+  end
+
+  // ==========================================================================
+  // FLL correction
+  // ==========================================================================
+  // The factor 4 of the error is folded into the shift, and so is the
+  // decimation, which keeps the loop bandwidth in symbols the same at
+  // every rate.
+  reg [SHIFT_W-1:0] fll_shift_reg;
+  reg [SHIFT_W-1:0] rate_shift;
+
+  always @(*) begin
+    case (rate)
+      `MTK_RATE_4K8: rate_shift = 5'd1;
+      `MTK_RATE_2K4: rate_shift = 5'd2;
+      default:       rate_shift = 5'd0;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (stage[1]) begin
+      fll_shift_reg <= (fll_narrow ? FLL_SCALE_NARROW[SHIFT_W-1:0] : FLL_SCALE_WIDE[SHIFT_W-1:0]) +
+          (track ? FLL_GAIN_TRACK[SHIFT_W-1:0] : FLL_GAIN_ACQ[SHIFT_W-1:0]) + rate_shift - 5'd2;
+    end
+  end
+
+  reg signed [FLL_E_W-1:0] fll_error_reg;
+  reg [FLL_W-1:0] fll_correction_reg;
+
+  wire signed [FLL_E_W-1:0] fll_half = $signed(
+      {{(FLL_E_W - 1) {1'b0}}, 1'b1} << (fll_shift_reg - 5'd1)
+  );
+  wire signed [FLL_E_W-1:0] fll_scaled = (fll_error_reg + fll_half) >>> fll_shift_reg;
+
+  always @(posedge clk) begin
+    if (stage[6]) begin
+      fll_error_reg <= {product0[PROD_W-1], product0} - {product1[PROD_W-1], product1};
+    end
+    if (stage[7]) begin
+      if (fll_scaled > $signed({{(FLL_E_W - FLL_W + 1) {1'b0}}, {(FLL_W - 1) {1'b1}}})) begin
+        fll_correction_reg <= {1'b0, {(FLL_W - 1) {1'b1}}};
+      end else if (fll_scaled < $signed(
+              {{(FLL_E_W - FLL_W + 1) {1'b1}}, {(FLL_W - 1) {1'b0}}}
+          )) begin
+        fll_correction_reg <= {1'b1, {(FLL_W - 1) {1'b0}}};
+      end else begin
+        fll_correction_reg <= fll_scaled[FLL_W-1:0];
+      end
+    end
+  end
+
+  assign fll_correction = fll_correction_reg;
+
+  // ==========================================================================
+  // Level normalisation
+  // ==========================================================================
+  reg [SHIFT_W-1:0] leading;
+  integer bit_index;
+
+  always @(*) begin
+    leading = {SHIFT_W{1'b0}};
+    for (bit_index = 0; bit_index < POWER_W; bit_index = bit_index + 1) begin
+      if (power[bit_index]) begin
+        leading = bit_index[SHIFT_W-1:0];
+      end
+    end
+  end
+
+  reg [SHIFT_W-1:0] norm_shift_reg;
+
+  always @(posedge clk) begin
+    if (stage[2]) begin
+      norm_shift_reg <= (leading > NORM_SPAN[SHIFT_W-1:0]) ? leading - NORM_SPAN[SHIFT_W-1:0] :
+          {SHIFT_W{1'b0}};
+    end
+  end
+
+  reg signed [SUM_W-1:0] x_shift_reg;
+  reg signed [SUM_W-1:0] y_shift_reg;
+
+  function [NORM_W-1:0] saturate_norm;
+    input signed [SUM_W-1:0] value;
+    begin
+      if (value > $signed({{(SUM_W - NORM_W + 1) {1'b0}}, {(NORM_W - 1) {1'b1}}})) begin
+        saturate_norm = {1'b0, {(NORM_W - 1) {1'b1}}};
+      end else if (value < $signed({{(SUM_W - NORM_W + 1) {1'b1}}, {(NORM_W - 1) {1'b0}}})) begin
+        saturate_norm = {1'b1, {(NORM_W - 1) {1'b0}}};
+      end else begin
+        saturate_norm = value[NORM_W-1:0];
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (stage[6]) begin
+      x_shift_reg <= diff_reg >>> norm_shift_reg;
+      y_shift_reg <= cross_reg >>> norm_shift_reg;
+    end
+    if (stage[7]) begin
+      x_norm_reg <= saturate_norm(x_shift_reg);
+      y_norm_reg <= saturate_norm(y_shift_reg);
+    end
+  end
+
+  // ==========================================================================
+  // Power average
+  // ==========================================================================
+  localparam [POWER_W-1:0] POWER_MAX = {POWER_W{1'b1}};
+
+  wire [SUM_W-POWER_DROP-1:0] power_sample_wide = total_reg;
+  wire [       POWER_W-1:0] power_sample = (power_sample_wide > {{(SUM_W - POWER_DROP - POWER_W) {1'b0}}, POWER_MAX}) ?
+      POWER_MAX : power_sample_wide[POWER_W-1:0];
+  wire power_rise = (power_sample > power);
+  wire [POWER_W-1:0] power_up = power_sample - power;
+  wire [POWER_W-1:0] power_down = power - power_sample;
+
+  reg [POWER_W-1:0] power_next_reg;
+
+  always @(posedge clk) begin
+    if (stage[6]) begin
+      power_next_reg <= power_rise ? power + (power_up >> POWER_ATTACK) :
+          power - (power_down >> POWER_DECAY);
+    end
+  end
+
+  assign power_next = power_next_reg;
+
+  // ==========================================================================
+  // Rotation of the line by the NCO phase
+  // ==========================================================================
+  // The quarter-cycle offset puts the NCO wrap one sample after the symbol
+  // centre, which is where the interpolator expects it.
+  wire [       7:0] angle = phase[PHASE_W-1:PHASE_W-8] + 8'd64;
+  wire [       1:0] quadrant = angle[7:6];
+  wire [       6:0] fine = {1'b0, angle[5:0]};
+  wire [       6:0] fine_mirror = 7'd64 - fine;
+  wire [TRIG_W-1:0] table_cos;
+  wire [TRIG_W-1:0] table_sin;
+
+  mtk_timing_sincos u_cos (
+      .index(fine),
+      .value(table_cos)
+  );
+
+  mtk_timing_sincos u_sin (
+      .index(fine_mirror),
+      .value(table_sin)
+  );
+
+  always @(posedge clk) begin
+    if (stage[2]) begin
+      case (quadrant)
+        2'd0: begin
+          cos_reg <= table_cos;
+          sin_reg <= table_sin;
+        end
+        2'd1: begin
+          cos_reg <= -table_sin;
+          sin_reg <= table_cos;
+        end
+        2'd2: begin
+          cos_reg <= -table_cos;
+          sin_reg <= -table_sin;
+        end
+        default: begin
+          cos_reg <= table_sin;
+          sin_reg <= -table_cos;
+        end
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Timing error
+  // ==========================================================================
+  localparam ROT_W = PROD_W + 1;
+
+  reg signed  [ROT_W-1:0] rotated_reg;
+  reg signed  [ERR_W-1:0] error_reg;
+
+  wire signed [ROT_W-1:0] rotated_shift = rotated_reg >>> ERR_SHIFT;
+
+  always @(posedge clk) begin
+    if (stage[10]) begin
+      rotated_reg <= {product0[PROD_W-1], product0} - {product1[PROD_W-1], product1};
+    end
+    if (stage[11]) begin
+      if (rotated_shift > $signed({{(ROT_W - ERR_W + 1) {1'b0}}, {(ERR_W - 1) {1'b1}}})) begin
+        error_reg <= {1'b0, {(ERR_W - 1) {1'b1}}};
+      end else if (rotated_shift < $signed(
+              {{(ROT_W - ERR_W + 1) {1'b1}}, {(ERR_W - 1) {1'b0}}}
+          )) begin
+        error_reg <= {1'b1, {(ERR_W - 1) {1'b0}}};
+      end else begin
+        error_reg <= rotated_shift[ERR_W-1:0];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Proportional-integral loop
+  // ==========================================================================
+  localparam ACC_W = INT_W + 1;
+
+  wire signed [KP_W-1:0] error_wide = {{(KP_W - ERR_W) {error_reg[ERR_W-1]}}, error_reg};
+  wire signed [KP_W-1:0] kp_next = track ? (error_wide <<< KP_TRACK) : (error_wide <<< KP_ACQ);
+  wire signed [ACC_W-1:0] ki_step = track ?
+      ({{(ACC_W - ERR_W) {error_reg[ERR_W-1]}}, error_reg} <<< KI_TRACK) :
+      ({{(ACC_W - ERR_W) {error_reg[ERR_W-1]}}, error_reg} <<< KI_ACQ);
+  wire signed [ACC_W-1:0] integrator_sum = {integrator[INT_W-1], integrator} + ki_step;
+
+  reg signed [KP_W-1:0] kp_reg;
+  reg [INT_W-1:0] integrator_next_reg;
+
+  always @(posedge clk) begin
+    if (stage[12]) begin
+      kp_reg <= kp_next;
+      if (integrator_sum[ACC_W-1] != integrator_sum[ACC_W-2]) begin
+        integrator_next_reg <= integrator_sum[ACC_W-1] ? {1'b1, {(INT_W - 1) {1'b0}}} :
+            {1'b0, {(INT_W - 1) {1'b1}}};
+      end else begin
+        integrator_next_reg <= integrator_sum[INT_W-1:0];
+      end
+    end
+  end
+
+  assign integrator_next = integrator_next_reg;
+
+  // ==========================================================================
+  // NCO, a quarter cycle per sample plus the loop output
+  // ==========================================================================
+  localparam [NCO_W-1:0] QUARTER = 1 << (PHASE_W - 2);
+
+  wire signed [INT_W-1:0] integrator_term = $signed(integrator_next_reg) >>> INT_FRAC;
+  wire        [NCO_W-1:0] nco_sum = {2'b00, phase} + QUARTER +
+      {{(NCO_W - KP_W) {kp_reg[KP_W-1]}}, kp_reg} +
+      {{(NCO_W - INT_W) {integrator_term[INT_W-1]}}, integrator_term};
+
+  reg [PHASE_W-1:0] phase_next_reg;
+  reg wrap_next_reg;
+
+  always @(posedge clk) begin
+    if (stage[13]) begin
+      phase_next_reg <= nco_sum[PHASE_W-1:0];
+      wrap_next_reg  <= nco_sum[PHASE_W];
+    end
+  end
+
+  assign phase_next = phase_next_reg;
+  assign wrap_next  = wrap_next_reg;
+
+endmodule
