@@ -253,3 +253,169 @@ Filter multipliers                   12, two pipeline stages, at most 14
 Issue to synchronizer decision       at most 96 clocks (84 as built)
 Last CRC symbol to ``tlast``         at most 256 clocks
 ===================================  =====================================
+
+11 Context engine and input scheduler
+=====================================
+
+11.1 Slot phases
+----------------
+
+The context engine counts the slot phase from 0 to 15, starting with the
+first cycle after reset, and pops the input FIFO once per slot. The first
+pop comes 16 cycles after reset. The phases of one slot are listed below.
+
+=====  ======================================================================
+Phase  Action
+=====  ======================================================================
+0      ``slot_pop`` high, the FIFO row is read
+1      FIFO data back, ENABLE and enable epoch of the beat checked again
+2      ``beat_valid`` high when the slot carries a beat, entry and target
+       rows read
+3      Commit: clear, event and sequence decided, per-channel flags updated,
+       entry row written
+4      ``m_valid`` high with the tag, ``m_i`` and ``m_q``
+5      Entry write drains from the bank buffer into the array
+=====  ======================================================================
+
+A beat that answers a pop is issued at phase 4 of the same slot when its
+channel is enabled, so ``m_valid`` comes exactly 4 cycles after
+``slot_pop``. A ``beat_valid`` in any cycle other than 2 cycles after a pop
+is ignored, and so is a beat of a channel of ``NUM_CHANNELS`` or higher.
+
+11.2 Input scheduler
+--------------------
+
+The input FIFO is a 256 x 32 two-port array. A beat enters it in the cycle
+in which it is transferred, so the fate of a beat (section 4.2 of the
+interface datasheet) is decided in that cycle from ``act_enable`` and the
+FIFO level of that cycle. A pop of the same cycle does not make room for it.
+The FIFO row is listed below.
+
+=========  ========  ========================================================
+Field      Bits      Content
+=========  ========  ========================================================
+Q          [11:0]    ``s_axis_tdata[27:16]``
+I          [23:12]   ``s_axis_tdata[11:0]``
+CH         [30:24]   ``s_axis_tuser``
+EPOCH      [31]      Enable epoch of the channel at the transfer
+=========  ========  ========================================================
+
+The ports of the pop side are listed below.
+
+=================  ==========================================================
+Port               Timing and content
+=================  ==========================================================
+``slot_pop``       One cycle, from the context engine, pops at most one row
+``beat_valid``     Exactly 2 cycles after ``slot_pop``, for one cycle, low
+                   when the FIFO was empty or the beat was discarded at pop
+``beat_channel``   Channel of the beat, with ``beat_valid``
+``beat_data``      I in [23:12] and Q in [11:0], with ``beat_valid``
+``ovr_valid``      One cycle, the cycle after a beat was dropped for a full
+                   FIFO, with ``ovr_channel``
+``fifo_level``     Rows in the FIFO, 0 to 256, registered
+=================  ==========================================================
+
+Every rise of a channel's ``act_enable`` flips its epoch bit. At pop the
+beat is discarded when its channel is disabled or its EPOCH differs from
+the current one, which catches a beat that waited through a disable and a
+new enable. One bit is enough because a channel is disabled only by the
+commit of one of its own beats, and that beat entered after every beat of
+the channel that was in the FIFO at the previous enable.
+
+11.3 Ordering of requests
+-------------------------
+
+The requests that can meet a beat in flight are ordered as listed below.
+P is the cycle of the beat's ``slot_pop`` and P + 3 its commit.
+
+=======================================  ===================================
+Request                                  Seen by the beat popped at P
+=======================================  ===================================
+``clear_req_valid`` in cycle P or        Yes, the beat is a discard clear
+earlier
+``clear_req_valid`` after cycle P        No, it applies at the next beat
+Event in cycle P + 2 or earlier          Yes, merged before the commit
+Event in cycle P + 3                     No, merged after the commit, with
+                                         the GEN and pending code that the
+                                         commit leaves
+``cfg_enable``, ``cfg_rate``             Values of cycle P + 3, loaded by a
+                                         clear and compared for CFGPEND
+=======================================  ===================================
+
+A channel whose ``act_enable`` is low and whose ``cfg_enable`` is high in a
+cycle has ``act_enable`` high and ``act_rate`` loaded from ``cfg_rate`` from
+the next cycle, with an init clear pending. A clear command of a channel
+whose ``act_enable`` is low is ignored. When an init clear and a discard
+clear are both pending, the beat is an init clear.
+
+11.4 Entry store
+----------------
+
+The per-channel state is split between a context bank and flip-flops. The
+bank holds what only the commit reads and writes, and the flip-flops hold
+what the other ports need in any cycle. The entry bank row is listed below.
+
+=========  ========  ========================================================
+Field      Bits      Content
+=========  ========  ========================================================
+IDX        [31:0]    IDX of the last issued beat
+SIDX       [47:32]   SIDX of the last issued beat
+DPHASE     [49:48]   DPHASE of the last issued beat
+TRACK      [50]      Tracking mode after the last issued beat
+=========  ========  ========================================================
+
+The flip-flop fields of each channel are listed below.
+
+==============  =====  ======================================================
+Field           Bits   Content
+==============  =====  ======================================================
+ACT_ENABLE      1      ENABLE in effect, drives ``act_enable``
+ACT_RATE        2      RATE in effect, drives ``act_rate``
+GEN             4      Clear generation, compared with ``ev_gen``
+INIT_PEND       1      Init clear pending, set by an enable
+CLEAR_PEND      1      Discard clear pending, set by a clear command
+EV_CODE         2      Pending event, ``MTK_EV_*`` code
+==============  =====  ======================================================
+
+The rows of a disabled channel hold stale data. The first beat after an
+enable is an init clear, which issues IDX 0 and SIDX 0 without reading the
+row and then writes it.
+
+11.5 Event store
+----------------
+
+The pending code of every channel is kept in flip-flops and its target,
+``ev_index`` + 8, in a two-port array of 32 bits per channel. An accepted
+event writes the target in its own cycle. The target row of the slot's
+channel is read at phase 2. An event accepted in the same cycle for the
+same channel skips that read, and the commit takes the target from a
+one-entry bypass register instead. The event port therefore accepts an
+event in every cycle.
+
+11.6 Assertions and proofs
+--------------------------
+
+The bound checkers of the context bank, the two-port RAM wrapper, the input
+scheduler and the context engine hold the concurrent assertions. The
+formal proofs run on the context engine with ``NUM_CHANNELS`` = 4. They are
+listed below.
+
+===========  ==========  ====================================================
+Proof        Depth       Property
+===========  ==========  ====================================================
+progress     Unbounded   ``slot_pop`` exactly once in 16 cycles, at most one
+                         issue in 16 cycles, 4 cycles after its pop, and every
+                         beat of an enabled channel that answers a pop issued
+frame        Unbounded   The flip-flop fields of channel 0 change only
+                         through a beat, clear command, event or enable of
+                         channel 0, and its entry row is written only by its
+                         own commit
+isolation    60 cycles   Two engines with equal channel 0 inputs and free
+                         inputs of the other channels issue equal channel 0
+                         tags and hold equal channel 0 fields
+===========  ==========  ====================================================
+
+The isolation proof is bounded. Its 60 cycles hold the reset and three
+slots, which issue at cycles 20, 36 and 52. The unbounded frame proof and
+the per-channel reference model of the context engine testbench cover
+longer runs.
