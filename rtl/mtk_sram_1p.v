@@ -38,6 +38,7 @@ module mtk_sram_1p #(
   localparam COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam ROW_SLOTS = 1 << ROW_W;
   localparam PAD_W = COLS * MACRO_WIDTH;
 
   generate
@@ -77,7 +78,7 @@ module mtk_sram_1p #(
       wire [ROW_W-1:0] row_sel = addr_wide[MACRO_AW+:ROW_W];
       wire [PAD_W-1:0] wdata_pad;
       wire [PAD_W-1:0] wmask_pad;
-      wire [ROWS*PAD_W-1:0] rdata_all;
+      wire [ROW_SLOTS*PAD_W-1:0] rdata_all;
       reg [ROW_W-1:0] rd_row_reg;
 
       always @(posedge clk) begin
@@ -89,6 +90,11 @@ module mtk_sram_1p #(
       // Padding columns beyond WIDTH are read but never used
       /* verilator lint_off UNUSEDSIGNAL */
       wire [PAD_W-1:0] rdata_pad = rdata_all[rd_row_reg*PAD_W+:PAD_W];
+
+      // Row slots past the last macro row read as zero
+      if (ROW_SLOTS > ROWS) begin : g_row_fill
+        assign rdata_all[ROW_SLOTS*PAD_W-1:ROWS*PAD_W] = {((ROW_SLOTS - ROWS) * PAD_W) {1'b0}};
+      end
       /* verilator lint_on UNUSEDSIGNAL */
       assign rdata = rdata_pad[WIDTH-1:0];
 

@@ -1,0 +1,71 @@
+# ============================================================================
+# Makefile : lint, test, elaboration, synthesis and layout of Mintaka-RX
+# ============================================================================
+
+TOP            := mtk_rx_top
+BUILD          := build
+JOBS           ?= $(shell nproc)
+ONLY           ?=
+
+include tools/flow.mk
+
+UNIT_LISTS     := $(sort $(wildcard dv/unit/*/tests.list))
+TOP_LISTS      := $(wildcard dv/top/tests.list)
+
+.PHONY: all lint lint-verilator lint-slang test test-unit test-top elab \
+        formal synth pnr coverage mutants demod-model clean
+
+all: lint test elab
+
+# ----------------------------------------------------------------------------
+# Lint
+# ----------------------------------------------------------------------------
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall -Irtl --top-module $(TOP) \
+	  rtl/lint_waivers.vlt -f rtl/mtk_rx_top.f dv/models/macros_blackbox.v
+
+lint-slang:
+	slang --top $(TOP) -f rtl/mtk_rx_top.f dv/models/macros_blackbox.v \
+	  -Wextra --error-limit=50
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+test:
+	$(SIM_RUN) --jobs $(JOBS) --only '$(ONLY)' $(UNIT_LISTS) $(TOP_LISTS)
+
+test-unit:
+	$(SIM_RUN) --jobs $(JOBS) --only '$(ONLY)' $(UNIT_LISTS)
+
+test-top:
+	$(SIM_RUN) --jobs $(JOBS) --only '$(ONLY)' $(TOP_LISTS)
+
+# ----------------------------------------------------------------------------
+# Elaboration: no latch, loop, undriven or multiply driven net
+# ----------------------------------------------------------------------------
+elab:
+	$(ELAB_CMD)
+
+# ----------------------------------------------------------------------------
+# Formal proofs
+# ----------------------------------------------------------------------------
+formal:
+	cd formal/ctx && sby -f ctx.sby
+
+# ----------------------------------------------------------------------------
+# Reference model figures
+# ----------------------------------------------------------------------------
+demod-model:
+	python3 dv/model/run_model.py
+
+# ----------------------------------------------------------------------------
+# Synthesis of the full-size design
+# ----------------------------------------------------------------------------
+synth:
+	mkdir -p $(BUILD)/synth
+	$(SYNTH_CMD) $(BUILD)/synth
+
+clean:
+	rm -rf $(BUILD)
