@@ -40,6 +40,8 @@ module mtk_sram_1p #(
   localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam ROW_SLOTS = 1 << ROW_W;
   localparam PAD_W = COLS * MACRO_WIDTH;
+  localparam FLOP_AW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam FLOP_ROWS = 1 << FLOP_AW;
 
   generate
     if (USE_FLOPS) begin : g_flops
@@ -47,18 +49,23 @@ module mtk_sram_1p #(
       // ======================================================================
       // Flip-flop array, contents not reset
       // ======================================================================
-      reg [WIDTH-1:0] memory_reg[0:DEPTH-1];
+      reg [WIDTH-1:0] memory_reg[0:FLOP_ROWS-1];
+      // Address bits above the array depth are unused
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [FLOP_AW+ADDR_W-1:0] addr_wide = {{FLOP_AW{1'b0}}, addr};
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [FLOP_AW-1:0] addr_index = addr_wide[FLOP_AW-1:0];
       reg [WIDTH-1:0] rdata_reg;
 
       always @(posedge clk) begin
         if (en && we) begin
-          memory_reg[addr] <= (memory_reg[addr] & ~wmask) | (wdata & wmask);
+          memory_reg[addr_index] <= (memory_reg[addr_index] & ~wmask) | (wdata & wmask);
         end
       end
 
       always @(posedge clk) begin
         if (en && !we) begin
-          rdata_reg <= memory_reg[addr];
+          rdata_reg <= memory_reg[addr_index];
         end
       end
 

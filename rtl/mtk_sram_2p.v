@@ -33,6 +33,8 @@ module mtk_sram_2p #(
   localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam ROW_SLOTS = 1 << ROW_W;
   localparam PAD_W = COLS * MACRO_WIDTH;
+  localparam FLOP_AW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam FLOP_ROWS = 1 << FLOP_AW;
 
   generate
     if (USE_FLOPS) begin : g_flops
@@ -40,18 +42,28 @@ module mtk_sram_2p #(
       // ======================================================================
       // Flip-flop array, contents not reset
       // ======================================================================
-      reg [WIDTH-1:0] memory_reg  [0:DEPTH-1];
+      reg [WIDTH-1:0] memory_reg[0:FLOP_ROWS-1];
+      // Address bits above the array depth are unused
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [FLOP_AW+ADDR_W-1:0] wr_addr_wide = {{FLOP_AW{1'b0}}, wr_addr};
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [FLOP_AW-1:0] wr_addr_index = wr_addr_wide[FLOP_AW-1:0];
+      // Address bits above the array depth are unused
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [FLOP_AW+ADDR_W-1:0] rd_addr_wide = {{FLOP_AW{1'b0}}, rd_addr};
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [FLOP_AW-1:0] rd_addr_index = rd_addr_wide[FLOP_AW-1:0];
       reg [WIDTH-1:0] rd_data_reg;
 
       always @(posedge clk) begin
         if (wr_en) begin
-          memory_reg[wr_addr] <= wr_data;
+          memory_reg[wr_addr_index] <= wr_data;
         end
       end
 
       always @(posedge clk) begin
         if (rd_en) begin
-          rd_data_reg <= memory_reg[rd_addr];
+          rd_data_reg <= memory_reg[rd_addr_index];
         end
       end
 
