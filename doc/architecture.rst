@@ -41,8 +41,10 @@ No.  Unit                    Module                     Latency   Output at
 
 A latency in the table is exact: every unit produces its result, when it
 produces one, exactly that many clocks after its input. The decimator
-produces a result only on the last beat of each 4-sps sample, and the FLL and
-timing unit only on a symbol strobe. The frame synchronizer writes its events
+produces a result only on the last beat of each 4-sps sample. The FLL and
+timing unit produces one on a symbol strobe and on every sample whose tag
+carries CLR or REACQ, so that clears and reacquires reach the PLL and the
+synchronizer; without a strobe its symbol is zero. The frame synchronizer writes its events
 and frame records at most 16 clocks after its input.
 
 2 Stream contract between units

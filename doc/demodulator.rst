@@ -45,31 +45,189 @@ same level at every rate.
 3 AGC, blanking and squelch
 ===========================
 
-The power estimate P is an exponential average of I^2 + Q^2 of the
-unblanked input. A beat whose instantaneous power exceeds ``BLANK_FACTOR``
-times P is replaced by zero, and so are the next ``BLANK_HOLD`` beats; none
-of them enters P. In acquisition mode P uses the fast coefficient
-``AGC_FAST`` while the input power is above P and the slow one
-``AGC_SLOW`` otherwise. In tracking mode P, and so the gain, is frozen. A
-REACQ or a clear releases it. The gain is 2^(-k) times a mantissa from a
-table, chosen from the leading-zero count of P, with no divider.
+3.1 Power estimate
+------------------
 
-RSSI is 10 log10(P / (2 x 2047^2)) rounded to whole dB. The squelch opens
-when RSSI reaches -SQ_LEVEL and closes when it falls 3 dB below that.
+The power estimate P is an exponential average of the instantaneous power
+x = I^2 + Q^2 of the unblanked input. P is held as an unsigned 32-bit word
+with 8 fraction bits, and every coefficient is a power of two, so each update
+is a shift and an add with the shifted difference truncated. In acquisition
+mode a beat updates P as listed below, in order of precedence.
 
-4 Derotator and FLL
-===================
+=============================  ===============================================
+Condition                      Update
+=============================  ===============================================
+x > P                          P + (x - P) x ``AGC_FAST``
+16 x < P on the 8th beat in    P = mean of x over those 8 beats
+a row (``AGC_DROP_RUN``)
+Otherwise                      P - (P - x) x ``AGC_SLOW``
+=============================  ===============================================
 
-The derotator multiplies each beat by exp(-j 2 pi phase / 65536), then
-advances the phase by the frequency word. At the first beat of every 4-sps
-sample n it adds the FLL correction computed from the error of 4-sps sample
-n - 3 (architecture, section 7). The FLL error of a 4-sps sample is
-4 Im(A conj(B)) of a band-edge pair, scaled by ``FLL_SCALE``. The pair is
-the wide one in acquisition and the narrow one in tracking, except at 9.6
-kbaud, where the narrow pair is used in both modes because the wide pair
-would reach into the adjacent channel. The correction is the error times
-``FLL_GAIN_ACQ`` or ``FLL_GAIN_TRACK``. The frequency word is limited to
-``FREQ_LIMIT``. A REACQ or a clear sets it to zero.
+A beat with 16 x < P is a low beat. Low beats in a row are counted and their
+powers summed, and any other unblanked beat restarts the count. The reload
+after ``AGC_DROP_RUN`` low beats lets the estimate follow a drop of 40 dB
+within 8 symbols, where the slow decay alone would take about 2400 beats.
+
+In tracking mode (tag TRACK) P is frozen and the low-beat count is held at
+zero. A REACQ or a clear releases it. A clear also restarts the channel with
+P at zero, the squelch closed and no blanking in progress.
+
+Because the attack is 32 times faster than the decay, P settles above the
+mean power of a signal whose envelope fluctuates. P settles at the power of a
+constant-envelope input, reads about 2.8 dB above the mean of an RRC-shaped
+BPSK signal and about 4.6 dB above the mean of Gaussian noise. The output
+level and the RSSI of such signals are offset by the same amount.
+
+3.2 Impulse blanking
+--------------------
+
+A beat is an impulse when x exceeds ``BLANK_FACTOR`` times the larger of P
+and ``BLANK_FLOOR``. The impulse and the next ``BLANK_HOLD`` beats leave the
+AGC as zero and do not enter P or the low-beat count. The first beat after a
+blanking hold is never taken for an impulse, so that a step up in level that
+outlasts the hold enters P and the estimate can attack. Without that rule a
+burst starting more than 12 dB above the previous level would be blanked for
+as long as it lasts. The floor keeps an empty channel (P = 0) from blanking
+its first beats of noise. Blanking also acts in tracking mode.
+
+3.3 Gain
+--------
+
+The gain applied to a beat is computed from P before the beat's own update.
+Let e be the position of the leading one of P and E = e - 8 the exponent of
+its integer part. When P is below 1, E is taken as 0 and the mantissa bits
+as 0. The 3 bits below the leading one and the lowest bit of E select one of
+16 mantissas
+
+    M = round(4 x ``AGC_TARGET`` x sqrt(2) / sqrt(m)),
+
+where m is the centre of the mantissa bin, in [1, 2) for even E and in
+[2, 4) for odd E. The output is
+
+    y = round(x M 2^-(floor(E / 2) + 2))
+
+for I and Q, saturated to -2047 to 2047 (12 bits). A constant-envelope input
+therefore leaves with an rms per component within 3.1% of ``AGC_TARGET``.
+The largest gain, at P below 1, is 351. The mantissas are listed below.
+
+==========  =====  =====  =====  =====  =====  =====  =====  =====
+E           Bin 0  Bin 1  Bin 2  Bin 3  Bin 4  Bin 5  Bin 6  Bin 7
+==========  =====  =====  =====  =====  =====  =====  =====  =====
+Even        1405   1329   1264   1208   1159   1115   1076   1040
+Odd         993    940    894    854    819    788    761    736
+==========  =====  =====  =====  =====  =====  =====  =====  =====
+
+Clipping is detected on the input. A beat with a component at -2048 or 2047
+sets CLIP in its side band, whether or not it is blanked.
+
+3.4 RSSI and squelch
+--------------------
+
+RSSI is 10 log10(P / (2 x 2047^2)) in dBFS, computed from P before the
+beat's update. It is formed in units of 1/256 dB as
+
+    RSSI = round((771 e + T(k) - 23889) / 256),
+
+where k is the 4 bits below the leading one of P and
+T(k) = round(2560 log10(1 + (k + 0.5) / 16)). The error before rounding is
+within 0.3 dB. P = 0 reads -128.
+
+The squelch of a channel opens when RSSI is -SQ_LEVEL or higher and closes
+when RSSI is -SQ_LEVEL - 3 or lower. In between it keeps its state. RSSI,
+the squelch state and CLIP are handed on in the side band, with FREQ = 0.
+
+3.5 Word lengths
+----------------
+
+The word lengths of the AGC are listed below.
+
+=========================  =====  ============================================
+Quantity                   Bits   Format
+=========================  =====  ============================================
+Input I, Q                 12     Two's complement
+Instantaneous power x      24     Unsigned integer
+Power estimate P           32     Unsigned, 8 fraction bits
+Low-beat sum               23     Unsigned integer
+Gain mantissa M            12     Unsigned, 2 fraction bits
+Product x M                24     Two's complement
+Output I, Q                12     Two's complement, -2047 to 2047
+RSSI                       8      Two's complement, dB
+Row of the agc bank        62     P, low-beat sum and count, hold count,
+                                  guard, squelch
+=========================  =====  ============================================
+
+4 Derotator, FLL correction and decimator
+=========================================
+
+4.1 Derotator
+-------------
+
+The carrier NCO of a channel has a 20-bit phase, in units of 2^-20 cycle,
+and an 18-bit signed frequency word with 4 fraction bits below the units of
+section 2 (1/16 of 38400 / 65536 Hz). For each beat, in this order, the
+derotator
+
+1. adds the FLL correction when the beat is the first of its 4-sps sample
+   (section 4.2) and limits its magnitude to ``FREQ_LIMIT`` header units,
+2. multiplies the beat by exp(-j 2 pi phase / 2^20),
+3. advances the phase by the new word, modulo one cycle.
+
+The top 10 bits of the phase select the sine and cosine from a quarter-wave
+table of 256 entries, T(k) = round(2047 sin(2 pi (k + 0.5) / 1024)), which is
+sampled at the centres of the phase bins, so the phase error is at most half
+a bin (1/2048 cycle). The complex product is formed on two 12 x 12-bit
+multipliers, rounded by 2^-11 and saturated to -2047 to 2047. Its gain is
+2047 / 2048.
+
+A REACQ or a clear sets the word and the phase to zero before the beat is
+rotated. The FREQ field of the side band is the word after the beat's
+correction, shifted right arithmetically by 4 bits. The row of the nco bank
+holds the phase, the word and the count of samples still to skip (40 bits).
+
+4.2 FLL correction
+------------------
+
+The FLL error of a 4-sps sample is 4 Im(A conj(B)) of a band-edge pair,
+scaled by ``FLL_SCALE``. The pair is the wide one in acquisition and the
+narrow one in tracking, except at 9.6 kbaud, where the narrow pair is used in
+both modes because the wide pair would reach into the adjacent channel. The
+correction is the error times ``FLL_GAIN_ACQ`` or ``FLL_GAIN_TRACK``.
+
+At the first beat (DPHASE 0) of 4-sps sample n the derotator adds the
+correction of sample n - 3 (architecture, section 7). The history row holds
+the correction of its newest sample in ERR0 and those of the two samples
+before it in ERR1 and ERR2, so the entry of n - 3 is ERRa with
+a = SIDX(row) - (n - 3). The correction reads as zero when any of the
+conditions below holds.
+
+* The GEN of the row differs from the GEN of the tag.
+* n is below 3.
+* The sample is one of the three after a REACQ or a clear.
+* a is outside 0 to 2, which a checker reports as an error when none of the
+  conditions above holds.
+
+4.3 CIC decimator
+-----------------
+
+The decimator is a second-order CIC with a differential delay of one,
+decimating by D. Its integrators run on every beat and its combs on the last
+beat of each 4-sps sample (DSTROBE), so a 4-sps output is
+
+    v = sum over k of w(k) x(b - k),   w(k) = min(k + 1, 2D - 1 - k),
+
+over the newest 2D - 1 beats of the channel, where b is the strobe beat. A
+clear zeroes the integrators and combs before its own beat enters, so the
+beats before it read as zero. The gain is trimmed by 1 / (4 D^2), a right
+shift of 2, 4 or 6 bits, so the output is
+
+    y = (v + 2^(s - 1)) >> s,   s = 2 + 2 log2(D),
+
+saturated to -511 to 511 (10 bits). An in-band signal at ``AGC_TARGET``
+leaves with about 64 rms per component at every rate. The integrators and
+combs are 16 bits wide and wrap, which is exact because the magnitude of v
+is at most 2047 D^2. CLIP of the output is the OR of CLIP over the beats of
+the sample. The row of the decim bank holds the two integrators and the two
+comb delays of I and Q and the CLIP of the beats so far (129 bits).
 
 5 Filters
 =========
@@ -91,73 +249,511 @@ A - jB. The two pairs are listed below.
 ========  =====  =====  ==========================================
 Pair      f0     W      Use
 ========  =====  =====  ==========================================
-Narrow    0.5    0.5    FLL in tracking, every rate; timing
+Narrow    0.625  0.5    FLL at 9.6 kbaud and in tracking, timing
 Wide      1.0    1.5    FLL in acquisition at 4.8 and 2.4 kbaud
 ========  =====  =====  ==========================================
+
+The narrow lobes are centred on the band edges at +-(1 + 0.25) / 2 and
+span 0.375 to 0.875 and -0.875 to -0.375, so their inner halves cover the
+roll-off band. The two tones of the alternating preamble at +-0.5 fall on
+the inner slopes of the lobes, where a carrier offset raises the power in
+one lobe and lowers it in the other.
+
+The matched filter uses the root-raised-cosine pulse for a symbol period of
+1, whose centre value is 0.75 + 1 / pi (at t = 1 and t = -1 the usual limit
+is taken). Each output of a channel is the convolution
+
+    y(k) = sum over n of h(n) x(k - 16 - n)
+
+of its 4-sps input x with the coefficients h(n) of the filter, so an output
+lags the newest input by 16 samples (4 symbols). At a sample whose tag
+clears the channel, the 32 previous inputs read as zero.
+
+Every coefficient is h(n) times 1024, rounded to the nearest integer with
+halves away from zero, as 12-bit two's complement. Pre-adding the symmetric
+taps and summing the products is exact. An output is the sum plus
+2^(s - 1), shifted right arithmetically by s bits and saturated to 16 bits.
+Both filters of a pair share one shift, so their power difference and cross
+product are not biased by scaling. The word lengths and shifts are listed
+below. Gain is the output over the unquantized sum of h(n) x.
+
+=========================  =====  =====  =================================
+Quantity                   Bits   Shift  Scaling
+=========================  =====  =====  =================================
+Input x, I and Q           10     n/a    Integer, about 64 rms at the AGC
+                                         level
+Pre-added tap pair         11     n/a    x(k - j) + x(k - 32 + j), or the
+                                         difference for b
+Coefficient                12     n/a    h(n) x 2^10
+Product                    23     n/a
+Sum                        24     n/a    At most 4.6e6 in magnitude
+Matched filter output      16     7      Gain 8
+Narrow pair outputs A, B   16     8      Gain 4
+Wide pair outputs A, B     16     6      Gain 16
+=========================  =====  =====  =================================
+
+A noise-free RRC-shaped BPSK signal at the AGC level (64 rms per component
+at the filter input) gives a matched-filter symbol peak of about 2900,
+between 2^11 and 2^12. On the same signal the narrow outputs are about
+390 rms and the wide ones about 470 rms per component. A full-scale input
+cannot overflow. The largest possible output magnitudes are 25992 for the
+matched filter, 17788 for the narrow pair and 20032 for the wide pair, so
+the saturation never acts on a 10-bit input.
 
 6 Timing recovery and interpolation
 ===================================
 
-With U = A + jB and L = A - jB from the narrow pair, U conj(L) equals
-|A|^2 - |B|^2 + 2j Re(A conj(B)). It holds a line at the symbol rate whose
-phase is the symbol timing. The timing error is the imaginary part of
-U conj(L) exp(-j theta), where theta is the phase of the timing NCO, which
-advances by a quarter cycle per 4-sps sample plus the loop correction. A
-proportional-integral loop with gains ``TIM_KP`` and ``TIM_KI`` drives the
-NCO. A symbol strobe is issued when the NCO passes the symbol centre, and the
-fraction of the 4-sps sample at which it passes is the Farrow interpolator's
-mu. The interpolator is a cubic Lagrange Farrow structure on four
-consecutive matched-filter outputs. At most one strobe is issued per 4-sps
-sample.
+The FLL and timing unit takes one 4-sps sample of a channel at a time: the
+matched-filter output x and both band-edge pairs, 16 bits each (section 5).
+It forms the FLL correction of the sample, updates the timing loop and, on a
+symbol strobe, interpolates one symbol. All arithmetic is on integers and is
+given exactly below, so a model that follows it reproduces the RTL. Division
+by 2^k with floor() is an arithmetic right shift, and sat_w() saturates to a
+w-bit two's complement word.
+
+6.1 FLL correction
+------------------
+
+With A and B of the pair selected in section 4.2, the error and the
+correction (in 1/16 of a frequency-word LSB) are
+
+    E = 4 (Aq Bi - Ai Bq),
+    c = sat_12(floor((E + 2^(k - 1)) / 2^k)),   k = kS + kG + log2(D),
+
+where 2^-kS is ``FLL_SCALE`` and 2^-kG the gain ``FLL_GAIN_ACQ`` or
+``FLL_GAIN_TRACK`` (tag TRACK). The term log2(D) keeps the loop bandwidth in
+symbols the same at every rate. For a noise-free signal at the level of
+section 5 and small offsets, the correction removes about 1/15 of the
+frequency error per 4-sps sample on the alternating preamble and 1/105 on
+random data in acquisition with the narrow pair, 1/54 with the wide pair,
+and 1/840 on random data in tracking. These rates scale with the square of
+the signal level at the filters, so the noise share that the AGC admits
+slows the pull-in.
+
+On the preamble the correction of the narrow pair peaks at an offset of
+0.125 of the symbol rate (1.2 kHz at 9.6 kbaud), where one tone sits at the
+centre of its lobe and the other has left its own. It falls to half of the
+peak at 0.25 (2.4 kHz) and to zero at 0.375. The 16-sample delay of the
+filters and the three samples of the history delay the loop by about 19
+samples, so the pull-in on the preamble overshoots before it settles
+(section 6.6).
+
+The history row of the channel is written with ERR0 = c, ERR1 and ERR2 the
+corrections of the two samples before it, and the SIDX and GEN of the tag.
+The write is issued 9 clocks after ``s_valid``, or one clock later when the
+derotator reads the same row in that clock. After a clear or a REACQ the
+earlier corrections read as zero.
+
+6.2 Timing error
+----------------
+
+The timing error is formed from the narrow pair, with U = A + jB and
+L = A - jB, as
+
+    X = Ai^2 + Aq^2 - Bi^2 - Bq^2,   Y = 2 (Ai Bi + Aq Bq),
+    P = Ai^2 + Aq^2 + Bi^2 + Bq^2,
+
+so that U conj(L) = X + jY, exactly in 34 bits. X and Y are normalised by an
+average of P, which keeps the loop gain independent of the signal level.
+The average Q is 24 bits wide, unsigned, and follows p = min(floor(P / 2^8),
+2^24 - 1) with an attack of 1/4 and a decay of 1/32:
+
+    Q' = Q + floor((p - Q) / 4)    when p > Q,
+    Q' = Q - floor((Q - p) / 32)   otherwise.
+
+The normalisation of a sample uses Q from before its own update. With m the
+position of the leading one of Q (0 when Q is 0 or 1) and s = max(m - 4, 0),
+
+    Xn = sat_16(floor(X / 2^s)),   Yn = sat_16(floor(Y / 2^s)).
+
+The line is rotated by the NCO phase plus a quarter cycle, on a table of
+2^-8 cycle steps. With phi = (floor(theta / 2^16) + 64) mod 256,
+C = round(2047 cos(2 pi phi / 256)) and S = round(2047 sin(2 pi phi / 256)),
+
+    e = sat_16(floor((Yn C - Xn S) / 2^12)),
+
+which is Im(U conj(L) exp(-j 2 pi (theta + 1/4))) scaled. The quarter cycle
+puts the NCO wrap one 4-sps sample after the symbol centre, which is where
+the interpolator of section 6.4 expects it. A positive e advances the NCO.
+On a noise-free signal e varies with the timing offset as a sine of one
+cycle per symbol, with an amplitude of about 2500 on the alternating
+preamble and 1600 on random data. On random data e also carries
+self-noise, about 280 rms at the zero crossings and 1500 rms at the peaks,
+which the narrow pair keeps small at the crossings because its lobes lie in
+the roll-off band.
+
+6.3 Loop and NCO
+----------------
+
+The NCO phase theta is 24 bits, unsigned, in units of 2^-24 cycle, and one
+cycle is one symbol. The integrator I is 24 bits, signed, in units of 2^-32
+cycle per 4-sps sample. Each sample updates them, in this order, as
+
+    I' = sat_24(I + e 2^ki),
+    T  = theta + 2^22 + e 2^kp + floor(I' / 2^8),
+    theta' = T mod 2^24,   wrap' = (T >= 2^24),
+
+with kp and ki of the acquisition or tracking mode (tag TRACK) listed below.
+The sum T is never negative. The rotation keeps the magnitude of Xn + jYn,
+so the magnitude of e is at most 23170. The magnitude of e 2^kp then stays
+below 2^22 - 2^15, and floor(I' / 2^8) is at least -2^15.
+
+===========  ====  ====  =================================================
+Mode         kp    ki    Gains
+===========  ====  ====  =================================================
+Acquisition  7     2     ``TIM_KP`` 2^-17, ``TIM_KI`` 2^-30
+Tracking     3     0     ``TIM_KP`` 2^-21, ``TIM_KI`` 2^-32
+===========  ====  ====  =================================================
+
+The integral gains are small against the proportional ones, so the loop is
+nearly first order. Without the integrator the static error at 100 ppm
+would still be below 0.005 symbol in tracking. A larger integral gain in
+acquisition leaves more of the pull-in transient in the integrator, which
+the weak tracking loop then releases as a slow timing drift.
+
+6.4 Strobe and interpolation
+----------------------------
+
+The row of sample n holds theta and wrap as updated by sample n - 1. When
+wrap is set, sample n issues a symbol strobe. The NCO passed its wrap
+4 frac(theta) samples before sample n, and the symbol instant is one
+sample before the wrap. With x0 to x3 the matched-filter outputs of samples
+n - 3 to n, the symbol is interpolated between x1 and x2 at
+
+    lag = floor(theta / 2^10),   mu = 4096 - min(lag, 4096),
+
+in units of 2^-12 sample from x1. Taking 4 frac(theta) for the exact
+frac(theta) over the step neglects the loop's share of the step, which is
+small once the loop has locked. The interpolator is the cubic
+Lagrange polynomial through x0 to x3 in Farrow form, for I and Q alike:
+
+    d3 = -x0 + 3 x1 - 3 x2 + x3,
+    d2 = 3 x0 - 6 x1 + 3 x2,
+    d1 = -2 x0 - 3 x1 + 6 x2 - x3,
+    t2 = d2 + floor(d3 mu / 2^12),
+    t1 = d1 + floor(t2 mu / 2^12),
+    v  = floor(mu 2731 / 2^14),
+    y  = sat_16(x1 + floor((t1 v + 2^11) / 2^12)).
+
+Here v is mu / 6, and y is x1 at mu = 0 and x2, to rounding, at
+mu = 4096. The symbol leaves with the tag and side band of sample n,
+16 clocks after ``s_valid``. At most one strobe is issued per 4-sps sample.
+A sample whose tag has CLR or REACQ reads its row with wrap cleared and
+never strobes, but it always produces an output, with its own tag and side
+band and a symbol of zero, so that the units downstream see the clear or
+reacquire.
+
+6.5 Reset values and state
+--------------------------
+
+A clear starts the sample from a row of zeros: theta, wrap, I, Q, the three
+matched-filter outputs and the two earlier FLL corrections. A REACQ zeroes
+theta, wrap, I and the earlier corrections and keeps the matched-filter
+outputs and Q. The timing bank row holds these fields, 193 bits. TRACK
+selects the gains of both loops for the sample that carries it.
+
+6.6 Measured behaviour
+----------------------
+
+The unit testbench drives 9.6 kbaud signals at the AGC level with a random
+initial timing and carrier phase, either as filter outputs built from the
+responses of section 5 or through the filter array itself. The FLL pull-in
+cases drive derotator input beats through the derotator, decimator, filter
+array and this unit, with the loop closed through the history. The results
+are listed below.
+
+=======================================  =================================
+Case                                     Result
+=======================================  =================================
+Preamble lock, +-100 ppm, no noise       Within 24 symbols, then eye
+                                         opening 0.93 to 0.99 of the mean
+                                         in 200 seeds (bound 0.5)
+Symbol count, 11,900 symbols, +-100 ppm  Equal to the symbols sent, within
+                                         one
+Filter array, Es/N0 10 dB, +-100 ppm     One symbol error in about 190,000
+                                         symbols over 48 seeds and no slip
+FLL correction through the filter array  Sign of the offset, mean within
+                                         about 10 % of the slopes of 6.1
+FLL pull-in on the preamble, +-1.2 and   Sign right by symbol 8, within
++-2.4 kHz, no noise                      25 % of the offset from symbol 32
+                                         on, within 5 header units at the
+                                         end, overshoot up to 37 %
+FLL pull-in, Es/N0 10 dB, acquisition    Error 170 to 430 header units rms
+gain                                     from symbol 32 on (bound 600)
+Relock on random data after a REACQ      Within 32 symbols in 800 trials
+                                         (400 seeds, two channels), one
+                                         trial over 24
+Relock on a new preamble after a REACQ,  Within 12 symbols in 400 trials,
+timing jump random or half a symbol      for each kind of jump
+=======================================  =================================
 
 7 Decision PLL
 ==============
 
-Each symbol y from the interpolator is rotated by exp(-j phi). The hard
-decision is d = sign(Re y). The phase error is d Im y scaled by
-``PLL_SCALE``. The loop updates phi by ``PLL_KP`` times the error plus the
-integrator, and the integrator by ``PLL_KI`` times the error. A REACQ or a
-clear sets phi and the integrator to zero.
+7.1 Loop
+--------
 
-The lock metric is an exponential average, coefficient ``LOCK_ALPHA``, of
-(|Re y| - |Im y|) / A, where A is the average of |Re y|. Lock is declared
-when the metric exceeds ``LOCK_ON`` and lost below ``LOCK_OFF``.
+The PLL runs once per symbol on the interpolator output x = I + jQ, in LSB
+of the 16-bit symbol (about 2^11.5 at the AGC level). Its state per channel
+is listed below. A REACQ or a clear sets every field to zero before the
+symbol is processed. The row also keeps the GEN of the tag that wrote it, and
+a symbol whose tag GEN differs is treated as a clear, so a clear takes effect
+even when its own symbol did not reach the PLL.
 
-The EVM is the average of (|Re y| - A)^2 + (Im y)^2. The SNR estimate is
-10 log10(A^2 / EVM), taken from leading-zero counts and a small table, with
-no divider.
+===========  ===============================  ================================
+State        Unit and range                   Meaning
+===========  ===============================  ================================
+phi          2^-24 turn, wraps                Loop phase
+F            2^-24 turn per symbol,           Frequency integrator
+             -2^21 to 2^21 - 1
+A            LSB, 8 fraction bits             Average of abs(Re y)
+M            LSB, 4 fraction bits, signed     Lock metric
+LOCK         1 bit                            Lock state
+V            LSB^2, 8 fraction bits           EVM average
+n            0 to 255, saturating             Symbols since the last restart
+r            2^-16 turn, wraps                Slip reference
+===========  ===============================  ================================
 
-A cycle slip is declared in tracking mode when the PLL phase, less the phase
-that its integrator predicts, moves by more than a quarter cycle within
-``SLIP_WINDOW`` symbols. The synchronizer then aborts the frame and
-reacquires.
+Each symbol is processed in the steps below. Shifts of signed values round
+towards minus infinity.
 
-The residual frequency is the derotator's frequency word plus the PLL
-integrator converted to the same units.
+1. Rotation. The phase index is p = floor(phi x 1024). With
+   c = round(2047 cos(2 pi (p + 0.5) / 1024)) and
+   s = round(2047 sin(2 pi (p + 0.5) / 1024)), the rotated symbol is
+   y = x (c - js) / 2048. Each component is rounded to the nearest integer,
+   halves away from zero, and saturated to -32768 to 32767.
+2. Decision. ``m_bit`` is 1 when Re y > 0, and d is +1 when ``m_bit`` is 1
+   and -1 otherwise. ``m_soft`` is Re y / 32 rounded towards zero and
+   saturated to -127 to 127.
+3. Phase error. e = d Im y, in LSB.
+4. Loop update. The integrator is updated first and saturated to its range,
+   then the phase:
+
+       F <- F + KI e,     phi <- phi + KP e + F.
+
+   KP and KI are ``PLL_KP`` and ``PLL_KI``, with the acquisition values while
+   the tag's TRACK is low and the tracking values while it is high.
+5. Averages. With g = min(8, floor(log2(n + 1))), so that the first symbol
+   after a restart loads the averages directly:
+
+       A <- A + (abs(Re y) - A) 2^-g,
+       V <- V + ((abs(Re y) - floor(A_old))^2 + (Im y)^2 - V) 2^-g,
+       M <- M + ((abs(Re y) - abs(Im y)) - M) / 16  (LOCK_ALPHA),
+       n <- min(n + 1, 255),
+
+   where A_old is A before this symbol. The difference
+   abs(Re y) - floor(A_old) is limited to -65535 to 65535 and the sum of the
+   two squares to 2^32 - 1.
+6. Lock. LOCK is set when M exceeds half of A (``LOCK_ON``) and cleared
+   when M falls below a quarter of A (``LOCK_OFF``), with the updated M and
+   A. In the stored units (A in 2^-8 LSB, M in 2^-4 LSB) the tests are
+   16 M > floor(A / 2) and 16 M < floor(A / 4). ``m_lock`` is the new LOCK.
+7. SNR. With L(x) = 128 k + T(m) for an integer x >= 1, where k is the
+   position of the leading one of x and m the six bits below it (zeros
+   where x has fewer), and T(m) = round(128 log2(1 + (m + 0.5) / 64)),
+
+       SNR = round((2 L(floor(A)) - L(floor(V))) x 1541 / 2^14),
+
+   limited to 0 to 255, is ``m_snr`` in 0.25 dB units (1541 / 2^14 is
+   4 x 10 log10(2) / 128). It is 0 when floor(A) is 0 and 255 when
+   floor(V) is 0. The estimate is Es/N0 = A^2 / V, because V holds the
+   noise of both components.
+8. Slip. See section 7.2.
+9. Frequency. ``m_freq`` = side FREQ + floor(F / 2^(10 + RATE)), modulo
+   2^16. One LSB of F is 2^-24 turn per symbol, which is 2^-(10 + RATE)
+   header units at 9600 / 2^RATE symbols per second.
+
+The phase and integrator used to rotate a symbol are those left by the
+previous symbol of the channel. The PLL hands each symbol on exactly 16
+clocks after its input, with the tag and side band unchanged.
+
+The loop gains normalised to radians per radian at the nominal symbol
+amplitude of 2896 LSB (Kp' = 2 pi 2896 KP, Ki' = 2 pi 2896 KI) are listed
+below. The gain changes in proportion to the symbol amplitude, which the AGC
+holds between 2^11 and 2^12.
+
+================  =======  =======  =======  ========================
+Mode              Kp'      Ki'      Damping  Noise bandwidth BnT
+================  =======  =======  =======  ========================
+Acquisition       0.278    0.0347   0.75     about 0.10
+Tracking          0.069    0.0022   0.75     about 0.025
+================  =======  =======  =======  ========================
+
+From a random phase with a frequency offset of up to 0.004 turn per symbol
+(38 Hz at 9.6 kbaud) and Es/N0 of 10 dB, LOCK is set within 40 symbols of
+the restart. The SNR estimate in tracking mode is within 1 dB of Es/N0 at
+10 and 20 dB after 1200 symbols. At the end of a short frame the averages
+have run over fewer symbols (g below 8), so the estimate is noisier.
+
+7.2 Cycle slips
+---------------
+
+A slip is declared only in tracking mode. The reference r follows the phase
+that the integrator predicts and leaks towards the loop phase with a time
+constant of ``SLIP_WINDOW`` symbols:
+
+    r_p = r + floor(F / 256),   o = floor(phi x 2^16) - r_p  (signed, 16 bits).
+
+``m_slip`` is high for the symbol when abs(o) > 2^14, a quarter turn. After a
+slip, and at every symbol outside tracking mode, r is set to
+floor(phi x 2^16). Otherwise r <- r_p + floor(o / 32). The synchronizer
+aborts the frame on a slip and reacquires.
+
+Note that a step of exactly 180 degrees in the received phase leaves every
+BPSK decision inverted but the phase error unchanged, so it cannot be seen by
+the loop. A slip is recognised when the loop phase itself travels by more
+than a quarter turn, faster than the integrator explains.
 
 8 Frame synchronizer
 ====================
 
-The synchronizer starts a frame only while the squelch is open and the PLL
-reports lock. It requires at least DOT_RUN consecutive alternating decisions,
-and then a 16-bit window of decisions within SYNC_ERR bit errors of the sync
-word 0x2DD4 or of its complement, ending no later than 24 symbols after the
-run. A complement match inverts every later decision of the frame. The
-window must not also be within SYNC_ERR errors of a dotting pattern.
+8.1 Search
+----------
 
-False starts on noise follow from these rules. On noise the decisions are
-independent and equiprobable. A run of at least R alternations ending at a
-given symbol has probability 2^-(R-1), and a window within E errors of either
-word has probability 2 (1 + 16 + ... + C(16, E)) / 2^16. Both must be met
-within 24 symbols. With the reset values R = 8 and E = 1 the rate per symbol
-is at most 24 x 2^-7 x 34 / 65536 = 9.7e-5 when squelch and lock pass, which
-is 9.7 per 100,000 symbols. The squelch and lock gates are therefore
-required to meet the limit of one false start per 100,000 noise symbols,
-and the rate with the gates is measured by the false-start test.
+The synchronizer keeps, per channel, the last 19 decisions b(n), the length
+c(n) of the run of alternating decisions that ends at symbol n (1 when
+b(n) = b(n - 1)), and the dotting flags D(n) = (c(n) >= R) of the last 19
+symbols. R is DOT_RUN, or 4 where DOT_RUN is below 4, and E is SYNC_ERR, or 3
+where SYNC_ERR is above 3.
 
-The search timeout restarts acquisition when no sync word follows within
-128 symbols of the burst start. The frame timeout aborts a frame in which
-lock or squelch has been lost for 16 consecutive symbols.
+The window W(n) holds b(n - 15) to b(n), the oldest as the most significant
+bit. A sync word is found at symbol n when one of the two conditions below
+holds and W(n) is more than E bit errors away from both 0x5555 and 0xAAAA.
+
+================  =======================  ===================================
+Match             Window                   Run before the window
+================  =======================  ===================================
+Normal            At most E errors from    D(n - q) and b(n - q) = q mod 2,
+                  0x2DD4                   for q = 16, 17 or 18
+Inverted          At most E errors from    D(n - q) and b(n - q) != q mod 2,
+                  0xD22B                   for q = 16, 17 or 18
+================  =======================  ===================================
+
+The run must therefore end 0, 1 or 2 symbols before the first sync symbol, on
+the bit that the preamble has there in the polarity of the match (the last
+preamble bit is 0). The slack of two symbols keeps a frame whose last or
+second last preamble bit is wrong. The history and flags are kept in every
+state. A REACQ in the tag outside a frame clears them.
+
+A frame starts (sync found) at symbol n when the channel is not in a frame, a
+sync word is found, the side SQ is open, ``s_lock`` is high and the tag's
+CFGPEND is low. An inverted match sets INV for the frame, and every later
+decision of the frame is inverted before it is used.
+
+8.2 Frame
+---------
+
+After sync found, the next 8 decisions form the length byte, then
+8 x length payload decisions, then the 16 CRC decisions, each field most
+significant bit first. A length above 64 aborts the frame at its last bit.
+The CRC register starts at 0xFFFF and runs over the length, the payload and
+the received CRC, so a frame is good when the register is zero after the
+last CRC bit.
+
+Each frame produces the records below, at the symbol named.
+
+========  ==========================  ==========================================
+Record    Symbol                      Fields
+========  ==========================  ==========================================
+START     Sync found                  TIMESTAMP = tag IDX, RATE = tag RATE,
+                                      RSSI = side RSSI, FREQ = ``s_freq``, INV
+BYTE      Last bit of each payload    Byte, index from 0
+          byte
+END       Last CRC bit                Length, SNR = ``s_snr``, CRCERR, INV,
+                                      CLIP
+ABORT     See below                   Reason
+========  ==========================  ==========================================
+
+CLIP is set when the side CLIP is set at any symbol from sync found to the
+last CRC bit, both included.
+
+A frame is aborted for the reasons below, in order of priority. An abort
+replaces the BYTE or END of the same symbol.
+
+========  ======================================================================
+Reason    Condition
+========  ======================================================================
+CLEAR     A discard clear whose old row was in a frame, or a symbol whose tag
+          GEN differs from the GEN of a row in a frame. The symbol is then
+          processed from the reset state.
+SLIP      ``s_slip`` high in the frame
+TIMEOUT   The 16th consecutive symbol of the frame with ``s_lock`` low or the
+          side SQ closed
+LENGTH    Length byte above 64
+========  ======================================================================
+
+8.3 Busy and events
+-------------------
+
+A channel is idle, searching or in a frame. An idle channel starts to search
+at a symbol with the side SQ open or D(n) set. A search ends at sync found, or
+at its 128th symbol (search timeout), when the channel returns to idle. A
+frame ends at END or ABORT. ``STATUS.BUSY`` is the state after the symbol,
+and is high unless the channel is idle. As in the PLL, a symbol whose tag GEN
+differs from the GEN stored with the row is processed from the reset state.
+
+At most one event is sent per symbol, with ``ev_index`` = tag IDX and
+``ev_gen`` = tag GEN. The events are listed below in order of priority.
+
+=========  ====================================================================
+Event      Condition
+=========  ====================================================================
+CONFIG     Tag CFGPEND set and the channel idle after the symbol. It is sent
+           at every such symbol until the change takes effect.
+REACQ      END, an abort other than CLEAR, a search timeout, or ``s_slip`` high
+           in any state
+TRACK      Sync found
+=========  ====================================================================
+
+The status (busy, ``s_lock``, side SQ, side RSSI and ``s_freq``) is written
+at every symbol. Records, events and status are written 4 clocks after the
+symbol's input.
+
+8.4 False starts
+----------------
+
+On noise the decisions are independent and equiprobable, and the run before a
+window does not overlap the window. Each of the three run conditions of
+section 8.1 fixes R decisions and has probability 2^-R. They overlap, and
+their union has probability exactly 2^-(R-1). The number N(E) of windows within
+E errors of one word and more than E errors from both dotting patterns is 1,
+17, 137 and 677 for E = 0 to 3. For E = 3 this excludes the 20 windows at 3
+errors from both 0x2DD4 and 0x5555, which differ in 6 bits. The rate of false
+starts per symbol in search, with squelch and lock passing, is therefore
+
+    P = 2 N(E) / 2^16 x 2^-(R - 1).
+
+With the reset values R = 8 and E = 1 this is 4.05e-6, or 0.41 per 100,000
+symbols, so the limit of one false start per 100,000 noise symbols holds even
+with squelch and lock open all the time. The rate per 100,000 symbols for
+other settings is listed below.
+
+=====  ========  ========  ========  ========
+R      E = 0     E = 1     E = 2     E = 3
+=====  ========  ========  ========  ========
+4      0.38      6.5       52        258
+6      0.095     1.6       13        65
+7      0.048     0.81      6.5       32
+8      0.024     0.41      3.3       16
+10     0.006     0.10      0.82      4.0
+13     0.0007    0.013     0.10      0.50
+15     0.0002    0.003     0.026     0.13
+=====  ========  ========  ========  ========
+
+The limit holds without the gates for E = 0 at any R, E = 1 with R >= 7,
+E = 2 with R >= 10 and E = 3 with R >= 13. A false start that passes the
+length byte (65 in 256) keeps the channel in a frame, where no other frame
+can start, until its CRC fails.
+
+The rules cost little on real frames. A frame is lost by them only when a
+decision error falls among the last R preamble bits other than the last two,
+or more than E errors fall in the sync word. At the bit error rate of 3.9e-6
+of coherent BPSK at 10 dB Eb/N0 this is below 1e-4 of frames.
+
+The false-start tests count the starts over 200,000 random decisions with
+squelch and lock held open, for the reset values (at most 5 allowed, 0.81
+expected) and for R = 4, E = 2 and R = 6, E = 3, where the count must lie
+within four standard deviations of P times the symbols spent searching.
 
 9 Parameters
 ============
@@ -168,21 +764,131 @@ model and the RTL.
 ==================  ===============  =========================================
 Parameter           Value            Meaning
 ==================  ===============  =========================================
-``AGC_TARGET``      256              rms per component after the AGC, LSB
-``AGC_FAST``        1/8              Power average coefficient, attack
-``AGC_SLOW``        1/256            Power average coefficient, decay
-``BLANK_FACTOR``    16               Impulse threshold over P
+``AGC_TARGET``      256              rms per component after the AGC, LSB,
+                                     constant-envelope input
+``AGC_FAST``        2^-3             Power average coefficient, attack
+``AGC_SLOW``        2^-8             Power average coefficient, decay
+``AGC_DROP_RUN``    8                Low beats (16 x < P) that reload P
+``BLANK_FACTOR``    2^4              Impulse threshold over P
+``BLANK_FLOOR``     4                Smallest P of the impulse threshold,
+                                     -63 dBFS
 ``BLANK_HOLD``      2                Neighbours blanked after an impulse
-``FLL_SCALE``       see RTL          Error scaling
-``FLL_GAIN_ACQ``    tbd by model     Acquisition gain
-``FLL_GAIN_TRACK``  tbd by model     Tracking gain
-``FREQ_LIMIT``      6144             Frequency word limit (3.6 kHz)
-``TIM_KP``          tbd by model     Timing loop proportional gain
-``TIM_KI``          tbd by model     Timing loop integral gain
-``PLL_KP``          tbd by model     PLL proportional gain
-``PLL_KI``          tbd by model     PLL integral gain
-``LOCK_ALPHA``      1/16             Lock metric average
-``LOCK_ON``         0.5              Lock threshold
-``LOCK_OFF``        0.25             Unlock threshold
-``SLIP_WINDOW``     8                Symbols
+``FLL_SCALE``       2^-13, 2^-12     Error scaling, narrow and wide pair
+``FLL_GAIN_ACQ``    1 / D            Acquisition gain
+``FLL_GAIN_TRACK``  2^-3 / D         Tracking gain
+``FREQ_LIMIT``      6144             Frequency word limit (3.6 kHz), header
+                                     units
+``TIM_KP``          2^-17, 2^-21     Timing loop proportional gain, cycle per
+                                     LSB of e, acquisition and tracking
+``TIM_KI``          2^-30, 2^-32     Timing loop integral gain, cycle per
+                                     sample per LSB of e, acquisition and
+                                     tracking
+``PLL_KP``          2^-16, 2^-18     PLL proportional gain, turn per LSB of
+                                     phase error, acquisition and tracking
+``PLL_KI``          2^-19, 2^-23     PLL integral gain, turn per symbol per
+                                     LSB of phase error, acquisition and
+                                     tracking
+``LOCK_ALPHA``      1/16             Lock metric average coefficient
+``LOCK_ON``         0.5              Lock threshold, M over A
+``LOCK_OFF``        0.25             Unlock threshold, M over A
+``SLIP_WINDOW``     32               Time constant of the slip reference,
+                                     symbols
 ==================  ===============  =========================================
+
+10 Model results
+================
+
+The reference model follows sections 1 to 9 in floating point, without the
+word lengths, tables and rounding of the RTL, and runs bursts from the
+channel synthesizer. Each burst follows a stretch of noise of 16 to 200
+symbols, so the squelch is already open when the preamble starts. Every
+figure in this section was measured by ``make demod-model``.
+
+Four configurations are compared. The first is the description as written.
+The second loads the true carrier offset into the frequency word at every
+REACQ and holds the FLL, which shows the rest of the chain with an ideal
+frequency acquisition. The third also restarts the 128-symbol search timer
+at every dotting run. The fourth keeps the FLL but uses the wide pair in
+acquisition at 9.6 kbaud and restarts the search timer at every dotting run.
+
+10.1 Acquisition
+----------------
+
+The share of bursts delivered, in percent, is listed below for 300 bursts
+per figure with 4-byte payloads at 10 dB Eb/N0, carrier offsets uniform over
++-2.4 kHz and clock offsets uniform over +-100 ppm. The lock time in
+parentheses is the median and the 90th percentile, in symbols from the
+first preamble symbol to LOCK, and never means that fewer bursts locked.
+
+======================  ===================  =================  ===================
+Configuration           9.6 kbaud            4.8 kbaud          2.4 kbaud
+======================  ===================  =================  ===================
+As described            7.0 (never / never)  9.3 (64 / never)   1.0 (never / never)
+Frequency known         79.0 (13 / 27)       81.7 (13 / 31)     84.7 (14 / 29)
+Frequency known, timer  99.7 (12 / 26)       99.7 (12 / 24)     99.0 (14 / 26)
+Wide pair, timer        12.7 (35 / 75)       12.7 (60 / never)  1.3 (never / never)
+======================  ===================  =================  ===================
+
+The description as written misses the target of 99 % acquisition from the
+32-symbol preamble. With the frequency known, the timing loop, the PLL and
+the synchronizer of sections 6 to 8 deliver 99.0 to 99.7 % of the bursts,
+once the search timer is restarted by dotting runs, so the frequency
+acquisition is what fails. Without that restart the search timeout falls
+inside a preamble in 15 to 21 % of the bursts, because the squelch is
+open on the noise and the timer runs from the first open symbol.
+
+The FLL cannot remove offsets of up to 2.4 kHz within the preamble for three
+reasons. The narrow pair is blind to the preamble (section 6.1). The loop
+sees its own corrections only after the filter delay of 16 samples and the
+three samples of section 4.2, which limits its bandwidth to a few percent of
+the symbol rate. At 10 dB Eb/N0 the AGC, which measures the full 38.4 kHz
+band, leaves the in-band signal 1.5 dB (9.6 kbaud) to 4 dB (2.4 kbaud) below
+the level at which the gains are stated. The acquisition gains of the PLL
+then pull in a residual offset of about 0.02 of the symbol rate (200 Hz at
+9.6 kbaud). A frequency acquisition that reaches that accuracy within about
+20 symbols of the burst start, with the search timer restarted by dotting
+runs, would meet the target. No FLL gain from 1/100 to 1/14 of the error
+per sample, with either pair, did so in the model.
+
+The delay from the beat that carries the centre of the last sync symbol to
+the TIMESTAMP beat is 4.50 symbols on average (4.24 to 4.81) over the
+delivered bursts.
+
+10.2 Bit error rate
+-------------------
+
+The bit error rate over the payloads of delivered 64-byte frames at
+9.6 kbaud is listed below, 200 frames per point, next to coherent BPSK and
+the requirement's limit (theory at 1 dB less Eb/N0). The extremes alternate
+between +-2.4 kHz and +-100 ppm.
+
+======================  ====================  ========  ========  ========  ========  ======
+Configuration           Offsets               Eb/N0 dB  Theory    Limit     Model     Bits
+======================  ====================  ========  ========  ========  ========  ======
+As described            0 Hz, 0 ppm           4         1.25e-02  2.29e-02  1.52e-02  2560
+As described            0 Hz, 0 ppm           6         2.39e-03  5.95e-03  4.19e-03  7168
+As described            0 Hz, 0 ppm           7         7.73e-04  2.39e-03  1.87e-03  12288
+As described            0 Hz, 0 ppm           8         1.91e-04  7.73e-04  3.91e-04  7680
+As described            +-2.4 kHz, +-100 ppm  4         1.25e-02  2.29e-02  none      0
+As described            +-2.4 kHz, +-100 ppm  6         2.39e-03  5.95e-03  none      0
+As described            +-2.4 kHz, +-100 ppm  7         7.73e-04  2.39e-03  none      0
+As described            +-2.4 kHz, +-100 ppm  8         1.91e-04  7.73e-04  none      0
+Frequency known, timer  0 Hz, 0 ppm           4         1.25e-02  2.29e-02  1.51e-02  54272
+Frequency known, timer  0 Hz, 0 ppm           6         2.39e-03  5.95e-03  3.26e-03  90624
+Frequency known, timer  0 Hz, 0 ppm           7         7.73e-04  2.39e-03  1.15e-03  100864
+Frequency known, timer  0 Hz, 0 ppm           8         1.91e-04  7.73e-04  3.26e-04  101376
+Frequency known, timer  +-2.4 kHz, +-100 ppm  4         1.25e-02  2.29e-02  1.51e-02  60928
+Frequency known, timer  +-2.4 kHz, +-100 ppm  6         2.39e-03  5.95e-03  3.54e-03  88064
+Frequency known, timer  +-2.4 kHz, +-100 ppm  7         7.73e-04  2.39e-03  1.19e-03  99840
+Frequency known, timer  +-2.4 kHz, +-100 ppm  8         1.91e-04  7.73e-04  4.04e-04  101376
+======================  ====================  ========  ========  ========  ========  ======
+
+As described, 1 of the 1 points with at least 8,000 bits are within the limit, and 7 points have fewer bits.
+Frequency known, timer, 8 of the 8 points with at least 8,000 bits are within the limit, and 0 points have fewer bits.
+
+10.3 False starts
+-----------------
+
+Noise alone at -40 dBFS, with the squelch open (SQ_LEVEL 60) and the reset
+values of DOT_RUN and SYNC_ERR, gave 0 frame starts in 400000 symbols at
+9.6 kbaud, 0.00 per 100,000 symbols against the limit of 1.

@@ -39,22 +39,22 @@ module mtk_filter_coeffs (
       // narrow a
       3'd1: begin
         case (tap)
-          5'd0: coeff = -12'sd68;
-          5'd1: coeff = -12'sd51;
-          5'd2: coeff = 12'sd0;
-          5'd3: coeff = 12'sd29;
+          5'd0: coeff = 12'sd68;
+          5'd1: coeff = 12'sd40;
+          5'd2: coeff = -12'sd25;
+          5'd3: coeff = -12'sd40;
           5'd4: coeff = 12'sd0;
-          5'd5: coeff = -12'sd42;
-          5'd6: coeff = 12'sd0;
-          5'd7: coeff = 12'sd165;
-          5'd8: coeff = 12'sd341;
-          5'd9: coeff = 12'sd324;
-          5'd10: coeff = 12'sd0;
-          5'd11: coeff = -12'sd493;
-          5'd12: coeff = -12'sd804;
-          5'd13: coeff = -12'sd633;
-          5'd14: coeff = 12'sd0;
-          5'd15: coeff = 12'sd714;
+          5'd5: coeff = -12'sd12;
+          5'd6: coeff = -12'sd127;
+          5'd7: coeff = -12'sd194;
+          5'd8: coeff = 12'sd0;
+          5'd9: coeff = 12'sd381;
+          5'd10: coeff = 12'sd535;
+          5'd11: coeff = 12'sd136;
+          5'd12: coeff = -12'sd569;
+          5'd13: coeff = -12'sd878;
+          5'd14: coeff = -12'sd369;
+          5'd15: coeff = 12'sd561;
           5'd16: coeff = 12'sd1024;
           default: coeff = 12'sd0;
         endcase
@@ -86,21 +86,21 @@ module mtk_filter_coeffs (
       3'd3: begin
         case (tap)
           5'd0: coeff = 12'sd0;
-          5'd1: coeff = -12'sd51;
-          5'd2: coeff = -12'sd64;
-          5'd3: coeff = -12'sd29;
+          5'd1: coeff = 12'sd60;
+          5'd2: coeff = 12'sd59;
+          5'd3: coeff = 12'sd8;
           5'd4: coeff = 12'sd0;
-          5'd5: coeff = -12'sd42;
-          5'd6: coeff = -12'sd138;
-          5'd7: coeff = -12'sd165;
-          5'd8: coeff = 12'sd0;
-          5'd9: coeff = 12'sd324;
-          5'd10: coeff = 12'sd579;
-          5'd11: coeff = 12'sd493;
-          5'd12: coeff = 12'sd0;
-          5'd13: coeff = -12'sd633;
-          5'd14: coeff = -12'sd965;
-          5'd15: coeff = -12'sd714;
+          5'd5: coeff = 12'sd59;
+          5'd6: coeff = 12'sd53;
+          5'd7: coeff = -12'sd129;
+          5'd8: coeff = -12'sd341;
+          5'd9: coeff = -12'sd255;
+          5'd10: coeff = 12'sd222;
+          5'd11: coeff = 12'sd683;
+          5'd12: coeff = 12'sd569;
+          5'd13: coeff = -12'sd175;
+          5'd14: coeff = -12'sd892;
+          5'd15: coeff = -12'sd839;
           5'd16: coeff = 12'sd0;
           default: coeff = 12'sd0;
         endcase

@@ -292,20 +292,25 @@ module mtk_fll_timing #(
   // ==========================================================================
   // Symbol output
   // ==========================================================================
+  // A clear or reacquire always leaves, with a zero symbol when no strobe
+  // falls on it, so that the units downstream restart with the channel.
   reg m_valid_reg;
+  reg symbol_strobe_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      m_valid_reg <= 1'b0;
+      m_valid_reg       <= 1'b0;
+      symbol_strobe_reg <= 1'b0;
     end else begin
-      m_valid_reg <= stage[LAST_STAGE-1] && strobe;
+      m_valid_reg       <= stage[LAST_STAGE-1] && (strobe || clear || reacquire);
+      symbol_strobe_reg <= stage[LAST_STAGE-1] && strobe;
     end
   end
 
   assign m_valid = m_valid_reg;
   assign m_tag   = tag_reg;
   assign m_side  = side_reg;
-  assign m_i     = symbol_i;
-  assign m_q     = symbol_q;
+  assign m_i     = symbol_strobe_reg ? symbol_i : {`MTK_SYM_W{1'b0}};
+  assign m_q     = symbol_strobe_reg ? symbol_q : {`MTK_SYM_W{1'b0}};
 
 endmodule

@@ -66,7 +66,7 @@ module mtk_timing_loop #(
   localparam ERR_SHIFT = 12;
 
   // Proportional and integral gains as left shifts of the error
-  localparam KP_ACQ = 6;
+  localparam KP_ACQ = 7;
   localparam KP_TRACK = 3;
   localparam KI_ACQ = 2;
   localparam KI_TRACK = 0;

@@ -46,6 +46,18 @@ module mtk_fll_timing_checker (
   )))
   else $error("mtk_fll_timing: unknown output at %0t", $time);
 
+  // A clear or reacquire always leaves, never with a strobe, because its
+  // row reads with the wrap cleared
+  a_restart_output :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_valid && (s_tag[`MTK_TAG_CLR] || s_tag[`MTK_TAG_REACQ]) |-> ##LATENCY m_valid)
+  else $error("mtk_fll_timing: clear or reacquire without an output at %0t", $time);
+
+  a_restart_symbol :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_valid && (m_tag[`MTK_TAG_CLR] || m_tag[`MTK_TAG_REACQ]) |-> m_i == '0 && m_q == '0)
+  else $error("mtk_fll_timing: nonzero symbol on a clear or reacquire at %0t", $time);
+
   // Nothing leaves or is written in the cycle after a reset cycle
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |=> !m_valid && !hist_pending && !bank_wr_en)

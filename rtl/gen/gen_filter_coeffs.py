@@ -25,9 +25,9 @@ COEF_FRAC = 10
 FILTERS = [
     # code, name, kind, f0, W
     (0, "matched filter", "rrc", None, None),
-    (1, "narrow a", "even", 0.5, 0.5),
+    (1, "narrow a", "even", 0.625, 0.5),
     (2, "wide a", "even", 1.0, 1.5),
-    (3, "narrow b", "odd", 0.5, 0.5),
+    (3, "narrow b", "odd", 0.625, 0.5),
     (4, "wide b", "odd", 1.0, 1.5),
 ]
 

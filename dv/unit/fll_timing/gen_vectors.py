@@ -15,6 +15,12 @@ for the testbench that drives the filter array.
 fll_vectors.hex holds band-edge outputs for a set of carrier offsets, and
 fll_expected.txt the mean of 4 Im(A conj(B)) of each case.
 
+pullin_*.txt hold derotator input beats at 9.6 kbaud for the FLL pull-in
+tests: a 32-symbol alternating preamble, then random data, at the AGC level
+with a carrier offset per channel. The first line is the channel count, the
+next lines the offset of each channel in frequency-word units, then one beat
+per line as channel, I and Q.
+
 Filter outputs follow the demodulation algorithm, section 5: the 12-bit
 coefficients of the filter table, an input of 64 rms per component at the
 AGC level, and the output gains listed there (8 for the matched filter, 4
@@ -46,6 +52,18 @@ FLL_SEED = 11
 # Carrier offsets of the FLL cases in cycles per symbol
 NARROW_OFFSETS = [-0.1, -0.05, -0.02, 0.0, 0.02, 0.05, 0.1]
 WIDE_OFFSETS = [-0.5, -0.25, -0.1, 0.0, 0.1, 0.25, 0.5]
+
+# Pull-in cases: carrier offsets in Hz per channel, noise rms per component
+PULLIN_CASES = {
+    "pullin_4ch.txt": ([1200.0, -1200.0, 2400.0, -2400.0], 0.0, 21),
+    "pullin_1ch.txt": ([-2400.0], 0.0, 22),
+    "pullin_4ch_10db.txt": ([1200.0, -1200.0, 2400.0, -2400.0], 160.0, 23),
+}
+PULLIN_SYMBOLS = 240
+PREAMBLE = 32
+AGC_LEVEL = 256.0
+BEAT_RATE = 38400.0
+FREQ_UNIT = BEAT_RATE / 65536.0
 
 FILTERS = {"mf": 0, "narrow_a": 1, "wide_a": 2, "narrow_b": 3, "wide_b": 4}
 GAINS = {0: 8.0, 1: 4.0, 2: 16.0, 3: 4.0, 4: 16.0}
@@ -136,6 +154,33 @@ def fll_cases(tap_table, out):
                                            int(round(fo * 1000)), mean))
 
 
+def pullin_beats(path, offsets, noise, seed):
+    """Beats of one channel per offset, interleaved slot by slot."""
+    rng = np.random.default_rng(seed)
+    n = np.arange(SPS * PULLIN_SYMBOLS)
+    waves = []
+    for offset in offsets:
+        data = rng.choice([-1.0, 1.0], PULLIN_SYMBOLS)
+        data[:PREAMBLE] = [1.0 if k % 2 == 0 else -1.0 for k in range(PREAMBLE)]
+        delay = rng.uniform(0.0, 1.0)
+        t = n / SPS - delay
+        x = np.zeros(len(n), complex)
+        for k, symbol in enumerate(data):
+            near = np.abs(t - k) <= PULSE_SPAN
+            x[near] += symbol * rrc(t[near] - k)
+        carrier = 2.0 * np.pi * offset * n / BEAT_RATE + rng.uniform(0.0, 2.0 * np.pi)
+        x *= math.sqrt(2.0) * AGC_LEVEL * np.exp(1j * carrier)
+        x += noise * (rng.standard_normal(len(n)) + 1j * rng.standard_normal(len(n)))
+        waves.append(np.clip(np.round(x.real), -2047, 2047) + 1j * np.clip(np.round(x.imag), -2047, 2047))
+    with open(path, "w") as handle:
+        handle.write("%d\n" % len(offsets))
+        for offset in offsets:
+            handle.write("%d\n" % int(round(offset / FREQ_UNIT)))
+        for k in range(len(n)):
+            for channel, wave in enumerate(waves):
+                handle.write("%d %d %d\n" % (channel, int(wave[k].real), int(wave[k].imag)))
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--out", default=os.path.join(ROOT, "dv", "tests", "cases", "fll_timing"))
@@ -152,6 +197,8 @@ def main():
     write_hex(os.path.join(args.out, "pulse_rrc.hex"),
               np.round(p * pulse_amplitude() * (1 << PULSE_FRAC)), 24)
     fll_cases(tap_table, args.out)
+    for name, (offsets, noise, seed) in PULLIN_CASES.items():
+        pullin_beats(os.path.join(args.out, name), offsets, noise, seed)
 
 
 if __name__ == "__main__":

@@ -27,11 +27,14 @@ module tb_fll_timing_lock #(
   integer preamble;
   integer track_at;
   integer reacq_at;
+  integer reacq_preamble;
+  real    reacq_jump;
   integer relock_syms;
   integer seed;
-  real    ppm           [ACTIVE];
-  real    tau0          [ACTIVE];
-  real    carrier       [ACTIVE];
+  real    ppm            [ACTIVE];
+  real    tau0           [ACTIVE];
+  real    carrier        [ACTIVE];
+  real    jump           [ACTIVE];
   integer dump_file = 0;
   string  dump_path;
 
@@ -121,9 +124,13 @@ module tb_fll_timing_lock #(
     return (v0 + frac * (v1 - v0)) / (1 << PULSE_FRAC);
   endfunction
 
-  // Time of sample n of a channel, in transmitter symbols
+  // Time of sample n of a channel, in transmitter symbols. A new burst after
+  // the reacquire starts with a timing jump.
   function automatic real sample_time(input integer ch, input integer n);
-    return n / 4.0 * (1.0 + ppm[ch] * 1.0e-6) + tau0[ch];
+    real t;
+    t = n / 4.0 * (1.0 + ppm[ch] * 1.0e-6) + tau0[ch];
+    if (reacq_at > 0 && n >= 4 * reacq_at) t = t + jump[ch];
+    return t;
   endfunction
 
   function automatic real filter_out(input integer ch, input integer which, input real t);
@@ -296,6 +303,7 @@ module tb_fll_timing_lock #(
     integer k;
     integer total;
     integer slot;
+    integer first;
     real    expected;
     real    mean;
     if (!$value$plusargs("nsym=%d", nsym)) nsym = 600;
@@ -303,6 +311,10 @@ module tb_fll_timing_lock #(
     if (!$value$plusargs("track_at=%d", track_at)) track_at = 48;
     if (!$value$plusargs("reacq_at=%d", reacq_at)) reacq_at = 0;
     if (!$value$plusargs("relock=%d", relock_syms)) relock_syms = LOCK_SYMS;
+    // New burst after the reacquire: preamble length, and timing jump in
+    // symbols (negative for a random jump per channel)
+    if (!$value$plusargs("reacq_preamble=%d", reacq_preamble)) reacq_preamble = 0;
+    if (!$value$plusargs("reacq_jump=%f", reacq_jump)) reacq_jump = 0.0;
     if (!$value$plusargs("ppm0=%f", ppm[0])) ppm[0] = 100.0;
     if (!$value$plusargs("ppm1=%f", ppm[1])) ppm[1] = -100.0;
     if (!$value$plusargs("eye=%f", eye_bound)) eye_bound = EYE_BOUND;
@@ -319,8 +331,14 @@ module tb_fll_timing_lock #(
     for (ch = 0; ch < ACTIVE; ch = ch + 1) begin
       tau0[ch] = ($urandom % 1000) / 1000.0;
       carrier[ch] = ($urandom % 6283) / 1000.0;
+      jump[ch] = (reacq_jump < 0.0) ? ($urandom % 1000) / 1000.0 : reacq_jump;
       for (k = 0; k < nsym; k = k + 1)
       symbols[ch][k] = (k < preamble) ? (k % 2 == 0) : $urandom % 2;
+      if (reacq_preamble > 0) begin
+        first = $rtoi($floor(sample_time(ch, 4 * reacq_at))) + 1;
+        for (k = first; k < first + reacq_preamble && k < nsym; k = k + 1)
+        symbols[ch][k] = ((k - first) % 2 == 0);
+      end
       sidx[ch] = 0;
       strobes[ch] = 0;
       last_symbol[ch] = -1;
@@ -331,6 +349,7 @@ module tb_fll_timing_lock #(
       reacq_strobe[ch] = -1;
       $display("ch %0d: ppm %0.1f, initial timing %0.3f symbol, carrier phase %0.3f rad", ch,
                ppm[ch], tau0[ch], carrier[ch]);
+      if (reacq_at > 0) $display("ch %0d: timing jump %0.3f symbol at the reacquire", ch, jump[ch]);
     end
 
     repeat (4) @(posedge clk);
