@@ -1,0 +1,232 @@
+.. ===========================================================================
+.. testplan.rst : top-level tests and cover points of Mintaka-RX
+.. ===========================================================================
+
+=============================
+Mintaka-RX top-level testplan
+=============================
+
+1 Testbench
+===========
+
+The top-level testbench drives ``mtk_rx_top`` at its ports only. It is
+written from the Mintaka-RX interface datasheet and never refers to signals
+inside the design. Every check named below compares a port value with a value
+taken from that datasheet, from the stimulus generator or from the channel
+synthesizer's record of what was sent.
+
+The testbench is built from the components listed below.
+
+=====================  ======================================================
+Component              Function
+=====================  ======================================================
+Sample source          Plays the beats of a stimulus folder, idle cycles
+                       included, and makes the register writes of the
+                       folder before the beat they name
+Frame sink             Drives ``m_axis_tready`` with a set probability and
+                       optional stall, assembles frames and checks their
+                       format (``tkeep``, ``tlast``, reserved header bits)
+APB4 driver            Reads and writes with the error response returned,
+                       shared by all threads of a test
+Scoreboard             Matches each delivered frame with a sent frame and
+                       checks its header and payload, then reads and checks
+                       the counters and pending bits
+Protocol checkers      Concurrent assertions and cover points bound to both
+                       AXI4-Stream ports and the APB4 port
+Frame coverage         Covergroup over the header of every delivered frame
+Watchdog               Ends a test that runs past its cycle limit
+=====================  ======================================================
+
+The simulation options are listed below.
+
+=============================  ==============================================
+Option                         Meaning
+=============================  ==============================================
+``+test=NAME``                 Directed test of section 3, no stimulus folder
+``+stim_dir=DIR``              Stimulus folder, used when no test is named
+``+ready_prob=P``              Probability (0 to 1) of ``m_axis_tready`` per
+                               cycle, default 1
+``+stall_at=C +stall_len=N``   ``m_axis_tready`` low for N cycles from cycle C
+``+reset_at=B``                Reset pulse before global beat B
+``+irq_enable=M``              ``IRQ_ENABLE`` written with M (hex) before
+                               the first beat
+``+watchdog=N``                Cycle limit, overrides the folder's limit
+``+status_every=N``            Prints ``STATUS`` of channels 0 to 3 every N
+                               cycles, for debugging
+``+seed=N``                    Seed printed in reports, for Verilator runs
+``-GNUM_CHANNELS=N``           Channel count of the design and testbench
+=============================  ==============================================
+
+A test prints ``TEST PASSED`` only when no mismatch was found, and a failed
+concurrent assertion also fails it. A reset pulse is followed in its first
+cycle by an APB4 access and an input beat, as the requirements ask for every
+reset.
+
+2 Stimulus folders and scoring
+==============================
+
+The stimulus generator writes one folder per scenario and seed. It contains
+the beats, the register writes, the frames sent with the channel beat count
+of their last sync symbol, and the expectations of the scenario. After the
+run the testbench writes one line per delivered frame and the final counter
+values into the same folder, and the result checker scores them.
+
+A delivered frame is matched with the frame of the same channel whose last
+sync symbol lies 3.5 to 5.5 symbols before ``TIMESTAMP`` (the receiver delay
+of the interface datasheet, section 6.3). Frames of one channel must arrive in
+the order sent and at most once. The criteria of the scenarios are listed
+below.
+
+===============  ============================================================
+Criterion        Checked by the scoreboard
+===============  ============================================================
+exact            Every frame not listed as absent is delivered once, with
+                 length, payload, ``CRC_ERR`` and ``RATE`` as sent. No other frame is delivered. ``OVR_CNT`` stays 0
+                 unless the sink stalls, and a frame missing behind a
+                 stalling sink must be counted in its ``OVR_CNT``.
+ber, acq         Frames may be missed or corrupted. A frame that passes its
+                 CRC must match the frame sent exactly.
+false_start      Any frame may appear. The result checker counts them.
+===============  ============================================================
+
+At the end of every scenario the scoreboard also checks that ``FRAMES_OUT``
+equals the frames delivered, ``LEVELS`` is 0, each pending bit is set exactly
+for the channels with a delivered frame, a CRC count or an overrun count,
+``IRQ_STATUS`` is the OR of the pending bits, ``irq`` follows ``IRQ_ENABLE``,
+and ``FRAMES_LOST`` equals the aborted frames plus the frames dropped for a
+bad CRC. Counter values listed by the scenario are compared exactly.
+
+The polarity at which a frame is received depends on the carrier phase at
+lock as well as on the polarity sent. ``INVERTED`` is therefore compared only
+for the frames that the scenario sends with zero carrier phase and offset,
+which it lists with their expected value. Every scenario counts the frames
+received inverted. ``CLIP`` is compared for the frames whose expected value
+the scenario lists.
+
+Where the expectations give a frame's level or offset (``rssi`` or ``freq``
+with the channel and start beat) together with a tolerance (``rssi_tol`` in
+dB, ``freq_tol`` in Hz), the header's ``RSSI`` and ``FREQ`` are compared with
+them.
+
+3 Directed tests
+================
+
+The directed tests need no stimulus folder. They are listed below with the
+section of the interface datasheet that each covers.
+
+====================  ==========================================  ===========
+Test                  Checks                                      Section
+====================  ==========================================  ===========
+reg_reset             Reset value of every global register and    3, 8
+                      of every register of every channel
+reg_access            Read-back of ``IRQ_ENABLE`` and ``CFG``     8.1, 8.4
+                      under every strobe pattern, refused RATE
+                      3, immediate enable, counter and pending
+                      clears
+reg_random            600 constrained-random accesses of every    8.1, 8.2,
+                      kind against a register model, values       8.3
+                      and error responses
+apb_errors            Unmapped, unaligned and absent-channel      8.1
+                      addresses, writes to read-only registers,
+                      read of the write-only command
+reset_first_cycle     Write and beat held over reset, access      3
+                      and beat in the first cycle after reset,
+                      loss of all state
+reset_traffic         Reset with a full input FIFO and traffic    3
+                      on eight channels, reset values after it,
+                      normal operation afterwards
+ovr_saturate          Overrun count after 300 back-to-back        4.2, 8.3,
+                      beats, FIFO level, saturation at 0xFFFF,    10
+                      clear under strobe 0 only, clear under
+                      continuous overrun, disabled and absent
+                      channels not counted
+irq                   Overrun pending bit, ``IRQ_STATUS``,        8.5, 10
+                      mask of every source, W1C per channel
+                      and word, clear meeting an event
+cfg_pending           Immediate enable, pending rate and          9.1, 9.2
+                      disable, cancel by write-back, latest
+                      write wins, commit after the 8-beat
+                      delay, beats of a disabled channel
+                      discarded
+clear                 Clear of a disabled channel, clear that     9.1, 10
+                      applies a pending rate or disable at the
+                      next beat, two clears in a row
+====================  ==========================================  ===========
+
+``reg_reset``, ``apb_errors`` and ``ovr_saturate`` also run with 32 channels
+and ``reg_random`` with 8, which maps out the blocks of the absent channels
+and exercises their beats.
+
+4 Scenario tests
+================
+
+The scenario tests run a stimulus folder through the design and the result
+checker. They are listed below with the requirement or corner case that each
+covers.
+
+====================  ==========================================================
+Test                  Requirement or corner case
+====================  ==========================================================
+smoke                 Four channels, two frames each, lengths 0 and 64
+smoke_backpressure    Same, ``m_axis_tready`` high 30% of cycles
+smoke_stall           Same, sink stalled for 20,000 cycles
+smoke_seed4           Other payloads, ``m_axis_tready`` high 80% of cycles,
+                      frame interrupt enabled
+clean_all128          All 128 channels at 9.6 kbaud with no overrun
+clean_all128_bp       Same, ``m_axis_tready`` high 50% of cycles, frame
+                      interrupt masked
+burst_all128_40       Input in bursts of 128 beats, absorbed by the FIFO
+sync_all128           All channels hit their sync word in the same slot
+inverted              Inverted-polarity lock
+b2b_opposite          Back-to-back bursts with opposite frequency offsets
+rate_change           Symbol-rate change while the channel carries a frame
+impulse_preamble      Clipped impulse inside the preamble
+amp_range             Input levels from -50 to -10 dBFS
+clear_midframe        Clear command inside a frame, counted in ``ABT_CNT``
+crc_error             Bad CRC delivered flagged, or dropped with ``CRC_DROP``
+bad_length            Length byte above 64 aborted
+reset_midtraffic      Reset during frames, frames after it delivered
+reset_midtraffic_bp   Same, ``m_axis_tready`` high 50% of cycles
+isolation_A to C      Channel 5 with idle, saturated and noisy neighbours
+isolation_b2b         Channel 5 alone, reference for the isolation comparison
+awgn_ebn0_4, _7       Bit error rate within 1 dB of coherent BPSK
+offset_awgn_ebn0_7    Same at the 2.4 kHz and 100 ppm extremes
+acq_rate_0 to 2       At least 99% of frames acquired at 10 dB Eb/N0
+noise_only            At most one false start per 100,000 noise symbols
+====================  ==========================================================
+
+The isolation invariant holds when the lines of channel 5 are identical in the
+results of the four isolation folders. That comparison is made by the result
+checker in its comparison mode, outside the test list.
+
+5 Cover points
+==============
+
+The cover points are listed below. The protocol points are cover properties
+of the bound checkers, the frame points are bins of the frame covergroup.
+
+=========================  ==================================================
+Cover point                Event
+=========================  ==================================================
+input stall                ``s_axis_tvalid`` high with ``s_axis_tready`` low
+input back to back         Transfers on two consecutive cycles
+input after reset          Beat transferred in the first cycle after reset
+input held over reset      Beat offered in reset, transferred after it
+output stall               ``m_axis_tvalid`` high with ``m_axis_tready`` low
+output back to back        Words on two consecutive cycles
+output last bytes 1 to 4   Last word with ``tkeep`` 0x1, 0x3, 0x7 and 0xF
+APB read error             Read completed with ``s_apb_pslverr``
+APB write error            Write completed with ``s_apb_pslverr``
+APB partial strobes        Write with some but not all strobes
+APB no strobes             Write with all strobes low
+APB back to back           Access directly after a completed access
+APB after reset            Setup phase in the first cycle after reset
+APB held over reset        Access phase in reset, completed after it
+irq raised, cleared        Rising and falling edge of ``irq``
+frame length               0, 1, 2, 3, 4 to 63 and 64 bytes
+frame length mod 4         0 to 3
+frame rate                 9.6, 4.8 and 2.4 kbaud
+frame rate x inverted      Every rate with both polarities
+frame CRC_ERR, CLIP        Both values of each flag
+frame channel              Channel 0, 1 to 63, 64 to 126, 127
+=========================  ==================================================

@@ -1,0 +1,126 @@
+// ============================================================================
+// mtk_apb_checker.sv : APB4 protocol assertions
+// ============================================================================
+module mtk_apb_checker #(
+    parameter ADDR_W = 16
+) (
+    input wire              clk,
+    input wire              rst_n,
+    input wire              psel,
+    input wire              penable,
+    input wire              pwrite,
+    input wire [ADDR_W-1:0] paddr,
+    input wire [31:0]       pwdata,
+    input wire [3:0]        pstrb,
+    input wire [31:0]       prdata,
+    input wire              pready,
+    input wire              pslverr,
+    input wire              irq
+);
+
+  // Requester rules
+  a_control_known :
+  assert property (@(posedge clk) rst_n |-> !$isunknown({psel, penable}))
+  else $error("mtk_apb_checker %m: psel or penable unknown at %0t", $time);
+
+  a_request_known :
+  assert property (@(posedge clk) psel |-> !$isunknown({pwrite, paddr, pstrb}) &&
+                                           (!pwrite || !$isunknown(pwdata)))
+  else $error("mtk_apb_checker %m: unknown request at %0t", $time);
+
+  a_enable_selected :
+  assert property (@(posedge clk) penable |-> psel)
+  else $error("mtk_apb_checker %m: penable without psel at %0t", $time);
+
+  a_setup_then_access :
+  assert property (@(posedge clk) psel && !penable |=> psel && penable)
+  else $error("mtk_apb_checker %m: setup phase not followed by access at %0t", $time);
+
+  a_request_stable :
+  assert property (@(posedge clk) psel && !(penable && pready) |=> $stable(
+      {pwrite, paddr, pwdata, pstrb}
+  ))
+  else $error("mtk_apb_checker %m: request changed before completion at %0t", $time);
+
+  a_enable_drops :
+  assert property (@(posedge clk) psel && penable && pready |=> !penable)
+  else $error("mtk_apb_checker %m: penable held after completion at %0t", $time);
+
+  // Completer rules, nothing completes in reset and no wait state after it
+  a_reset_idle :
+  assert property (@(posedge clk) !rst_n |-> !pready && !irq)
+  else $error("mtk_apb_checker %m: pready or irq high in reset at %0t", $time);
+
+  a_no_wait_state :
+  assert property (@(posedge clk) rst_n && $past(rst_n) && psel && penable |-> pready)
+  else $error("mtk_apb_checker %m: wait state after reset at %0t", $time);
+
+  a_response_known :
+  assert property (@(posedge clk) psel && penable && pready |-> !$isunknown(pslverr) &&
+                                                               (pwrite || !$isunknown(prdata)))
+  else
+    $error(
+        "mtk_apb_checker %m: unknown response at 0x%04h, prdata 0x%08h, pslverr %b at %0t",
+        paddr,
+        prdata,
+        pslverr,
+        $time
+    );
+
+  a_error_in_access :
+  assert property (@(posedge clk) pslverr |-> psel && penable && pready)
+  else $error("mtk_apb_checker %m: pslverr outside a completing access at %0t", $time);
+
+  a_irq_known :
+  assert property (@(posedge clk) rst_n |-> !$isunknown(irq))
+  else $error("mtk_apb_checker %m: irq unknown at %0t", $time);
+
+  // Cover points
+  c_read_error :
+  cover property (@(posedge clk) psel && penable && pready && pslverr && !pwrite);
+
+  c_write_error :
+  cover property (@(posedge clk) psel && penable && pready && pslverr && pwrite);
+
+  c_partial_strobes :
+  cover property (@(posedge clk) psel && penable && pready && pwrite && pstrb != 4'hF &&
+                                 pstrb != 4'h0);
+
+  c_no_strobes :
+  cover property (@(posedge clk) psel && penable && pready && pwrite && pstrb == 4'h0);
+
+  c_back_to_back :
+  cover property (@(posedge clk) psel && penable && pready ##1 psel && !penable);
+
+  c_access_after_reset :
+  cover property (@(posedge clk) !rst_n ##1 rst_n && psel && !penable ##1 psel && penable &&
+                                                                          pready);
+
+  c_held_over_reset :
+  cover property (@(posedge clk) !rst_n && psel && penable ##1 rst_n && psel && penable ##1
+                                 psel && penable && pready);
+
+  c_irq_raised :
+  cover property (@(posedge clk) disable iff (!rst_n) !irq ##1 irq);
+
+  c_irq_cleared :
+  cover property (@(posedge clk) disable iff (!rst_n) irq ##1 !irq);
+
+endmodule
+
+bind mtk_rx_top mtk_apb_checker #(
+    .ADDR_W(`MTK_APB_ADDR_W)
+) u_apb_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .psel   (s_apb_psel),
+    .penable(s_apb_penable),
+    .pwrite (s_apb_pwrite),
+    .paddr  (s_apb_paddr),
+    .pwdata (s_apb_pwdata),
+    .pstrb  (s_apb_pstrb),
+    .prdata (s_apb_prdata),
+    .pready (s_apb_pready),
+    .pslverr(s_apb_pslverr),
+    .irq    (irq)
+);

@@ -1,0 +1,11 @@
+-f rtl/mtk_rx_top.f
+-f dv/models/models.f
++incdir+dv/tb
+dv/checkers/mtk_axis_checker.sv
+dv/checkers/mtk_apb_checker.sv
+dv/tb/mtk_reset_if.sv
+dv/tb/mtk_axis_if.sv
+dv/tb/mtk_apb_if.sv
+dv/tb/mtk_tb_pkg.sv
+dv/tb/mtk_frame_cover.sv
+dv/tb/tb_top.sv
