@@ -6,6 +6,7 @@
 # Simulation
 # ----------------------------------------------------------------------------
 SIM_RUN        := python3 tools/run_tests.py
+MUTANT_RUN     := python3 tools/run_mutants.py
 
 # ----------------------------------------------------------------------------
 # Elaboration check
