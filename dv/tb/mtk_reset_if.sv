@@ -8,8 +8,10 @@ interface mtk_reset_if (
   logic    rst_n;
   longint  cycle;
 
+  // Reset is asserted from time zero, so that checkers see a defined reset
   initial begin
     cycle = 0;
+    rst_n = 1'b0;
   end
 
   always @(posedge clk) begin
