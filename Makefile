@@ -12,10 +12,13 @@ include tools/flow.mk
 UNIT_LISTS     := $(sort $(wildcard dv/unit/*/tests.list))
 TOP_LISTS      := $(wildcard dv/top/tests.list)
 
-.PHONY: all lint lint-verilator lint-slang test test-unit test-top elab \
+.PHONY: ci all lint lint-verilator mutants mutants-draw lint-slang test test-unit test-top elab \
         formal synth pnr coverage mutants demod-model clean
 
 all: lint test elab
+
+# Test command of the README: lint, tests, elaboration, mutants
+ci: lint test elab mutants
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -47,6 +50,15 @@ test-top:
 # ----------------------------------------------------------------------------
 elab:
 	$(ELAB_CMD)
+
+# ----------------------------------------------------------------------------
+# Mutants: one-line faults on copies of the RTL
+# ----------------------------------------------------------------------------
+mutants:
+	$(MUTANT_RUN) --jobs $(JOBS)
+
+mutants-draw:
+	python3 dv/mutants/draw_mutants.py
 
 # ----------------------------------------------------------------------------
 # Formal proofs

@@ -1,0 +1,144 @@
+.. ===========================================================================
+.. design_review.rst : faults found in the plan and their coverage
+.. ===========================================================================
+
+==========================
+Mintaka-RX design review
+==========================
+
+1 Findings
+==========
+
+The plan was reviewed by engineers who had no part in it, with only the
+requirements and the plan in hand. Each finding below is a failing case that
+was worked through the plan step by step. The last column names the test or
+run in this repository that covers it, as listed by ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - An FLL error delay of two 4-sps samples is too short. With one
+       channel in consecutive slots, the loops unit writes the error of
+       sample n about 52 clocks after issue, but the derotator of sample
+       n + 2 reads it at 40 to 46 clocks, so the output depends on the
+       other channels' traffic.
+     - high
+     - Three-sample delay, three-entry history with the 4-sps index and
+       the clear generation, assertion that the entry is present, same
+       delay in the reference model.
+     - ``top/isolation_b2b``, ``unit/derotator`` history test,
+       derotator checker
+   * - 2
+     - Stale FLL history across a clear: the first samples after a clear
+       read errors written before it, or never-written RAM after reset.
+     - medium
+     - History entries carry the clear generation and read as zero when
+       older. The derotator also skips three samples after a reacquire.
+     - ``top/clear_midframe``, ``unit/derotator``
+   * - 3
+     - Entry fields and CIC state in one bank. With decimation by 2 and
+       beats in consecutive slots, the next slot needs the sample index
+       before the decimator has written it back.
+     - medium
+     - Separate entry store in the context engine, read before issue and
+       written right after. CIC state in the decimator's own bank.
+     - ``unit/decimator`` back-to-back tests at each ratio,
+       ``unit/ctx_engine``
+   * - 4
+     - Input FIFO in a single-port RAM: a 128-beat channelizer burst blocks
+       slot reads and the FIFO overruns after about 17 frames.
+     - high
+     - 256 x 32 dual-port FIFO, reads never blocked.
+     - ``top/burst_all128_40``, ``unit/input_sched``
+   * - 5
+     - A frame FIFO of 2,048 words cannot hold 128 maximum frames that end
+       together, and which frames are lost depends on other channels.
+     - high
+     - Two 64-byte pages per channel, header records per page, a 256-entry
+       queue of page descriptors read straight by the stream master.
+     - ``top/sync_all128``, ``unit/frame_out``
+   * - 6
+     - One event slot per channel: a committed configuration is
+       overwritten by a later reacquire, and the channel stops decoding.
+     - high
+     - One write port with priority merging, configuration and clear
+       events stay until applied, stale events discarded by clear
+       generation, assertion that an event applies at its target.
+     - ``unit/ctx_engine`` event tests, ``top/rate_change``
+   * - 7
+     - A configuration committed between burst start and sync found clears
+       the loops under the sync word and loses the frame.
+     - medium
+     - Busy from burst detection to frame end. Only rate changes and
+       disables wait and clear.
+     - ``top/rate_change``, ``unit/frame_sync``
+   * - 8
+     - A clear in mid-frame discards the frame with no abort, count or
+       interrupt.
+     - medium
+     - Init and discard clears. A discard clear inside a frame sends a
+       counted abort that frees the page.
+     - ``top/clear_midframe``, ``unit/frame_sync``
+   * - 9
+     - Context of about 1.4 kbit per channel against the requirement of
+       about 1.2 kbit.
+     - medium
+     - Delay line at 10 + 10 bits, payload in the output pages.
+     - Bits per channel in the architecture document; ``top/awgn_*``
+   * - 10
+     - An exact 16-bit sync match against both polarities gives 3.05 false
+       starts per 100,000 noise symbols.
+     - medium
+     - Dotting run before the sync word, squelch and lock gates.
+     - ``top/noise_only``, ``unit/frame_sync`` false-start test
+
+2 Second review
+===============
+
+A second reading of the plan against the requirements gave the cases below.
+Nothing was run for them before the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Outcome
+     - Covered by
+   * - 11
+     - At 2.4 kbaud a 2.4 kHz offset is 1.0 Rs. With the loop delay of the
+       filters, a stable band-edge FLL pulls in too slowly for the
+       32-symbol preamble.
+     - high
+     - Open. Listed as a known issue.
+     - ``top/acq_rate_2k4``
+   * - 12
+     - At 9.6 kbaud the wide band-edge pair reaches into the adjacent
+       channel and pulls the carrier the wrong way.
+     - high
+     - Fixed in the specification: at 9.6 kbaud the narrow pair is used in
+       acquisition too.
+     - ``unit/fll_timing``
+   * - 13
+     - A rate change or disable written after a clear command is lost when
+       the clear discards the commit event.
+     - high
+     - Fixed: the configuration stays pending in the registers until a
+       clear or a commit applies it, and every clear loads it.
+     - ``unit/ctx_engine``
+   * - 14
+     - Reacquisition keeps the previous burst's carrier frequency, which
+       doubles the pull-in range for the next burst.
+     - medium
+     - Fixed: a reacquire zeroes the frequency word and the PLL integrator
+       and skips older FLL errors. A slip in a frame aborts it.
+     - ``top/b2b_opposite``
