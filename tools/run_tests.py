@@ -31,11 +31,17 @@ def read_list(path):
             words = shlex.split(line)
             if len(words) < 3 or not words[2].isdigit():
                 raise SystemExit(f"{path}:{number}: unparsed line: {line}")
+            if len(words) < 3:
+                raise SystemExit(f"{path}:{number}: unparsed line: {line}")
             test = {"name": f"{group}/{words[0]}", "top": words[1],
                     "seed": words[2], "filelist": os.path.join(folder, "tb.f"),
-                    "gen": None, "post": None, "plusargs": [], "params": []}
+                    "gen": None, "post": None, "plusargs": [], "params": [],
+                    "compare": None}
             for word in words[3:]:
-                if word.startswith("gen="):
+                if word.startswith("compare="):
+                    test["compare"] = [f"{group}/{name}"
+                                       for name in word[8:].split(",")]
+                elif word.startswith("gen="):
                     test["gen"] = word[4:]
                 elif word.startswith("post="):
                     test["post"] = word[5:]
@@ -61,8 +67,28 @@ def read_known(path):
     return known
 
 
+def folder_of(build, name):
+    return os.path.join(build, name.replace("/", "_"))
+
+
+def compare(test, build, outcome):
+    """Compares the received frames of two finished tests bit for bit."""
+    first, second = test["compare"]
+    for name in (first, second):
+        if not outcome.get(name, False):
+            return test, False, f"{name} did not pass", 0.0
+    result = subprocess.run([sys.executable, "dv/model/check_results.py",
+                             "--compare", folder_of(build, first),
+                             folder_of(build, second)], cwd=ROOT,
+                            capture_output=True, text=True)
+    if result.returncode != 0:
+        tail = (result.stdout.strip().splitlines() or ["?"])[-1]
+        return test, False, "compare: " + tail, 0.0
+    return test, True, "", 0.0
+
+
 def run(test, build, timeout):
-    folder = os.path.join(build, test["name"].replace("/", "_"))
+    folder = folder_of(build, test["name"])
     os.makedirs(folder, exist_ok=True)
     log = os.path.join(folder, "sim.log")
     start = time.time()
@@ -126,25 +152,35 @@ def main():
     known = read_known(os.path.join(ROOT, args.known))
     build = os.path.join(ROOT, args.build)
 
-    passed = failed = known_failed = 0
+    counts = {"passed": 0, "failed": 0, "known": 0}
+    outcome = {}
+
+    def report(test, ok, reason, seconds):
+        name = test["name"]
+        outcome[name] = ok
+        if ok:
+            counts["passed"] += 1
+            note = "  (listed as known issue, now passes)" \
+                if name in known else ""
+            print(f"PASS   {name:40s} {seconds:7.1f} s{note}", flush=True)
+        elif name in known:
+            counts["known"] += 1
+            print(f"KNOWN  {name:40s} {seconds:7.1f} s  {reason}", flush=True)
+        else:
+            counts["failed"] += 1
+            print(f"FAIL   {name:40s} {seconds:7.1f} s  {reason}", flush=True)
+
+    simulated = [test for test in tests if not test["compare"]]
+    compared = [test for test in tests if test["compare"]]
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        jobs = [pool.submit(run, test, build, args.timeout) for test in tests]
+        jobs = [pool.submit(run, test, build, args.timeout)
+                for test in simulated]
         for job in concurrent.futures.as_completed(jobs):
-            test, ok, reason, seconds = job.result()
-            name = test["name"]
-            if ok:
-                passed += 1
-                note = "  (listed as known issue, now passes)" \
-                    if name in known else ""
-                print(f"PASS   {name:40s} {seconds:7.1f} s{note}", flush=True)
-            elif name in known:
-                known_failed += 1
-                print(f"KNOWN  {name:40s} {seconds:7.1f} s  {reason}",
-                      flush=True)
-            else:
-                failed += 1
-                print(f"FAIL   {name:40s} {seconds:7.1f} s  {reason}",
-                      flush=True)
+            report(*job.result())
+    for test in compared:
+        report(*compare(test, build, outcome))
+    passed, failed, known_failed = (counts["passed"], counts["failed"],
+                                    counts["known"])
     print(f"known issues failing: {known_failed}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
