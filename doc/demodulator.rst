@@ -229,6 +229,192 @@ is at most 2047 D^2. CLIP of the output is the OR of CLIP over the beats of
 the sample. The row of the decim bank holds the two integrators and the two
 comb delays of I and Q and the CLIP of the beats so far (129 bits).
 
+4.4 Feed-forward carrier estimate
+---------------------------------
+
+The FLL of section 4.2 cannot remove offsets of up to 2.4 kHz within the
+preamble (section 10.1). The carrier offset of a burst is therefore
+estimated once, feed-forward, from the start of its preamble and loaded into
+the derotator's frequency word, and the FLL then tracks the residual. The
+estimator works on the decimator output x(n), the 4-sps input of the
+filters of section 5. It does not use the matched-filter output, because
+the matched filter passes the two tones of the alternating preamble, at
+f + Rs / 2 and f - Rs / 2, with unequal gains once the offset f exceeds a
+few percent of the symbol rate Rs, and the squared output is then pulled
+towards the stronger tone. In floating point, an offset of 0.02 Rs reads
+0.09 Rs away on the matched-filter output, and offsets beyond 0.1 Rs read
+about 0.5 Rs away.
+
+Three sums are formed over a window of W = 64 samples (16 symbols):
+
+    S1 = sum of y(n) conj(y(n - 1)),   y(n) = x(n)^2,
+    S4 = sum of x(n) conj(x(n - 4)),
+    S8 = sum of x(n) conj(x(n - 8)).
+
+Squaring removes the BPSK data, so arg S1 = pi f / Rs on any part of the
+burst, unambiguous for abs(f) < Rs but noisy. On the alternating preamble,
+x(n) conj(x(n - 4)) is a non-negative multiple of -exp(j 2 pi f / Rs) and
+x(n) conj(x(n - 8)) one of exp(j 4 pi f / Rs), whatever the timing and
+whatever the gains of the two tones. S4 thus gives f modulo Rs and S8 gives
+f modulo Rs / 2, each with less noise than the sum before it. Each finer
+angle takes its whole turns from the coarser offset:
+
+    f1 = Rs arg(S1) / pi,
+    g4 = Rs arg(-S4) / (2 pi),   f4 = g4 + Rs round((f1 - g4) / Rs),
+    g8 = Rs arg(S8) / (4 pi),    f  = g8 + (Rs / 2) round(2 (f4 - g8) / Rs),
+
+with f4 and f folded into -Rs to Rs. On random data S4 and S8 have zero
+mean, so a window that reaches past the preamble is noisier but not biased.
+
+4.4.1 Window
+~~~~~~~~~~~~
+
+A clear or a REACQ arms the channel: the sample that carries it starts from
+an empty row. The first 4-sps sample after arming with SQ set in its side
+band is position 0 of the window. Positions 0 to 7 (two symbols, for the
+AGC to settle) only fill the history, and positions 8 to 71 enter the sums.
+The angles are computed on the next three samples of the channel, and the
+estimate leaves with the third of them, at position 74.
+The squelch is not looked at again once the window has started. A sample
+with TRACK set in its tag ends the estimate without a result. A channel
+gives at most one estimate between two clears or REACQs. The states of a
+channel are listed below.
+
+=======  =============================================  ==========
+State    Meaning                                        Busy
+=======  =============================================  ==========
+WAIT     Armed, squelch not yet open                    1
+OPEN     Window positions 0 to 71                       1
+SOLVE    Positions 72 and 73, angles                    1
+FINISH   Position 74, the estimate leaves               0
+IDLE     Estimate given, or TRACK seen                  0
+=======  =============================================  ==========
+
+The window assumes that the squelch opens with the burst. When the squelch
+is already open on noise as the channel is armed, as in the model runs of
+section 10, the window starts at once and can miss the preamble, and the
+estimate is then wrong until the next REACQ.
+
+4.4.2 Arithmetic
+~~~~~~~~~~~~~~~~
+
+The square is scaled as y = (floor((xi^2 - xq^2 + 8) / 16),
+floor((2 xi xq + 8) / 16)), which never exceeds 16 bits. Products and sums
+are exact. Each sum is then normalised: both components are shifted left
+until the highest bit that differs from the sign, in either of them, lies
+just below the sign, and the top 16 bits are kept. A vectoring CORDIC turns
+the vector by a quarter turn into the right half-plane and runs iterations
+i = 0 to 15 with arithmetic right shifts and the arctangents
+round(2^19 atan(2^-i) / pi). Its angle a is 20 bits in units of
+pi 2^-19 and wraps at +-pi. The iterations run one per clock, 0 to 4 on the
+first sample after the window, 5 to 12 on the second and 13 to 15 on the
+third. In between, the three CORDIC states are held in the sum fields of the
+row. The row lives in the unit's own bank (freq), and four 16 x 16-bit
+multipliers are shared over the slot, 14 products in four issue cycles.
+
+The angles a1, a4 and a8 of S1, S4 and S8 are combined in units of
+2^-20 Rs, 22 bits wide:
+
+    u1 = 2 a1,
+    u4 = a4 - 2^19, taken modulo 2^20 as a signed value,
+    u8 = floor(a8 / 2),
+    v4 = fold(u4 + c20(u1 - u4 + 2^19)),
+    u  = fold(u8 + c19(v4 - u8 + 2^18)),
+
+where ck() clears the k lowest bits and fold() keeps the 21 lowest bits as
+a signed value. A unit of u is 1 / (4 D) of 1/16 of a frequency-word LSB,
+so the estimate is
+
+    E = floor((u + 2^(s - 1)) / 2^s),   s = 2 + log2(D),
+
+signed, 21 bits, in the units of the FLL correction. The word lengths are
+listed below.
+
+=========================  =====  ============================================
+Quantity                   Bits   Format
+=========================  =====  ============================================
+Input x, I and Q           10     Decimator output
+Square y                   16     Two's complement, x^2 / 16 rounded
+Term of S1                 33     Exact
+S1                         39     Exact over 64 terms at full scale
+Terms of S4 and S8         21     Exact
+S4 and S8                  27     Exact over 64 terms at full scale
+CORDIC x and y             18     Normalised to 16 bits, CORDIC gain 1.65
+CORDIC angle               20     pi 2^-19 units, wraps
+Offset u                   22     2^-20 Rs units, folded to 21 bits
+Estimate E                 21     1/16 frequency-word LSB
+Row of the freq bank       388    State, count, 8 samples of history,
+                                  y(n - 1), three sums
+=========================  =====  ============================================
+
+4.4.3 Accuracy and range
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The error of the estimate at 10 dB Eb/N0 is listed below in units of the
+symbol rate, from a floating-point computation of this section with NumPy.
+The bursts have the alternating preamble, carrier offsets uniform over
++-2.4 kHz, clock offsets uniform over +-100 ppm, a random timing and a
+signal of 64 rms per component with white noise in the 4-sps band. The rms,
+percentile and maximum are over 3000 bursts per rate, with the error taken
+modulo 2 Rs. The last column is from 1000 other bursts per rate, where a
+reading at the opposite edge of the range counts as an error. The unit
+tests measure at most 0.0002 Rs without noise, at the AGC level and 20 dB
+below it, up to +-0.95 Rs.
+
+==========  ======  ================  ======  ====================
+Rate        rms     99th percentile   Max     Within 0.01 Rs (%)
+==========  ======  ================  ======  ====================
+9.6 kbaud   0.0037  0.0101            0.0129  99.3
+4.8 kbaud   0.0036  0.0091            0.0133  99.4
+2.4 kbaud   0.0037  0.0097            0.0143  99.2
+==========  ======  ================  ======  ====================
+
+The estimate must be within 0.002 Rs without noise and within 0.012 Rs in at
+least 99 % of bursts at 10 dB Eb/N0.
+
+The range is abs(f) < Rs. At 2.4 kbaud the +-2.4 kHz extreme of the
+requirements lies at the edge of that range, and an offset within about
+0.01 Rs (25 Hz) of it can be read at the opposite edge, 4.8 kHz away. Of
+1000 bursts uniform over +-2.4 kHz at 10 dB, 2 were read so. The estimate
+also exceeds the 18-bit frequency word at 9.6 kbaud beyond +-4.8 kHz,
+where the derotator limits it.
+
+4.4.4 Use by the FLL and the derotator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit ``mtk_freq_est`` takes one 4-sps sample of a channel per slot and
+answers 12 clocks after ``s_valid`` on every sample. Its input is the
+decimator output of the same tag as the filter outputs, which is the newest
+input of the filter array. The filter array can hand that sample on with
+its outputs to the FLL and timing unit, which then instantiates the
+estimator, or the estimator can sit beside the filter array with its
+outputs delayed to match. Its ports are listed below.
+
+================  ======  =================================================
+Port              Width   Meaning
+================  ======  =================================================
+``s_valid``       1       Sample strobe, once per 4-sps sample
+``s_tag``         69      Slot tag (CH, RATE, CLR, REACQ, TRACK used)
+``s_side``        26      Side band (SQ used)
+``s_line_i``      10      Decimator output, I
+``s_line_q``      10      Decimator output, Q
+``m_valid``       1       Result of the sample, 12 clocks after ``s_valid``
+``m_est_valid``   1       The estimate leaves with this sample
+``m_est_freq``    21      Estimate E, zero without ``m_est_valid``
+``m_est_busy``    1       The channel is armed and has no estimate yet
+================  ======  =================================================
+
+The FLL and timing unit writes a correction of zero for every sample with
+``m_est_busy``, so the frequency word keeps its reset value while the
+window is open. For the sample n with ``m_est_valid`` it writes E,
+saturated to 18 bits, in place of the FLL correction, so the derotator adds
+it at the first beat of sample n + 3 through the history like any
+correction (section 4.2) and limits the word to ``FREQ_LIMIT``. The FLL
+then resumes from sample n + 1. The history entries must be widened from
+12 to 18 bits (``MTK_FLL_ERR_W``), which makes the row 74 bits. An 18-bit
+field for the estimate with a 2-bit position among ERR0 to ERR2 would serve
+as well, at 76 bits.
+
 5 Filters
 =========
 
@@ -569,15 +755,28 @@ clocks after its input, with the tag and side band unchanged.
 
 The loop gains normalised to radians per radian at the nominal symbol
 amplitude of 2896 LSB (Kp' = 2 pi 2896 KP, Ki' = 2 pi 2896 KI) are listed
-below. The gain changes in proportion to the symbol amplitude, which the AGC
-holds between 2^11 and 2^12.
+below, together with their values at half that amplitude. The gain changes
+in proportion to the symbol amplitude. With noise, a burst reaches the PLL
+at about half the nominal amplitude (1100 to 1600 LSB at 7 to 10 dB Eb/N0
+at 9.6 kbaud), because the AGC takes in the noise of the whole 38.4 kHz
+band and its estimate reads above the mean (section 3.1). The gains are
+chosen for that amplitude.
 
-================  =======  =======  =======  ========================
-Mode              Kp'      Ki'      Damping  Noise bandwidth BnT
-================  =======  =======  =======  ========================
-Acquisition       0.278    0.0347   0.75     about 0.10
-Tracking          0.069    0.0022   0.75     about 0.025
-================  =======  =======  =======  ========================
+================  =======  =======  =======  =====  ==========  ==========
+Mode              Kp'      Ki'      Damping  BnT    Kp' at      Ki' at
+                                                    1448 LSB    1448 LSB
+================  =======  =======  =======  =====  ==========  ==========
+Acquisition       0.555    0.0694   1.05     0.17   0.278       0.0347
+Tracking          0.278    0.0174   1.05     0.085  0.139       0.0087
+================  =======  =======  =======  =====  ==========  ==========
+
+The noise bandwidth BnT is that of the continuous loop with the same
+gains. The tracking gains are a quarter of the acquisition ones in the
+integral term and half in the proportional term, so the damping is kept.
+The integrator enters tracking with the value it held at sync found, which
+at 7 dB Eb/N0 can be off by 0.01 turn per symbol. The tracking loop must
+pull that out without losing LOCK for 16 symbols (section 8.2), and it
+would not with an integral gain 1/16 of the acquisition gain.
 
 From a random phase with a frequency offset of up to 0.004 turn per symbol
 (38 Hz at 9.6 kbaud) and Es/N0 of 10 dB, LOCK is set within 40 symbols of
@@ -687,8 +886,14 @@ LENGTH    Length byte above 64
 
 A channel is idle, searching or in a frame. An idle channel starts to search
 at a symbol with the side SQ open or D(n) set. A search ends at sync found, or
-at its 128th symbol (search timeout), when the channel returns to idle. A
-frame ends at END or ABORT. ``STATUS.BUSY`` is the state after the symbol,
+at a search timeout, when the channel returns to idle. The search timer
+counts the symbols of the search from 1, and every symbol with D(n) set
+restarts it at 1. The search timeout is the symbol at which the count reaches
+128, so it comes 127 symbols after the last symbol with D(n) set and never
+inside a preamble that has already formed a dotting run. Without the
+restart, a search that noise opened ahead of the burst could time out inside
+the preamble, and its REACQ would restart the loops halfway through their
+acquisition. A frame ends at END or ABORT. ``STATUS.BUSY`` is the state after the symbol,
 and is high unless the channel is idle. As in the PLL, a symbol whose tag GEN
 differs from the GEN stored with the row is processed from the reset state.
 
@@ -783,9 +988,9 @@ Parameter           Value            Meaning
 ``TIM_KI``          2^-30, 2^-32     Timing loop integral gain, cycle per
                                      sample per LSB of e, acquisition and
                                      tracking
-``PLL_KP``          2^-16, 2^-18     PLL proportional gain, turn per LSB of
+``PLL_KP``          2^-15, 2^-16     PLL proportional gain, turn per LSB of
                                      phase error, acquisition and tracking
-``PLL_KI``          2^-19, 2^-23     PLL integral gain, turn per symbol per
+``PLL_KI``          2^-18, 2^-20     PLL integral gain, turn per symbol per
                                      LSB of phase error, acquisition and
                                      tracking
 ``LOCK_ALPHA``      1/16             Lock metric average coefficient
@@ -818,40 +1023,57 @@ The share of bursts delivered, in percent, is listed below for 300 bursts
 per figure with 4-byte payloads at 10 dB Eb/N0, carrier offsets uniform over
 +-2.4 kHz and clock offsets uniform over +-100 ppm. The lock time in
 parentheses is the median and the 90th percentile, in symbols from the
-first preamble symbol to LOCK, and never means that fewer bursts locked.
+first preamble symbol to LOCK. Never means that fewer than half, or fewer
+than 90 %, of the bursts locked after their start.
 
-======================  ===================  =================  ===================
-Configuration           9.6 kbaud            4.8 kbaud          2.4 kbaud
-======================  ===================  =================  ===================
-As described            7.0 (never / never)  9.3 (64 / never)   1.0 (never / never)
-Frequency known         79.0 (13 / 27)       81.7 (13 / 31)     84.7 (14 / 29)
-Frequency known, timer  99.7 (12 / 26)       99.7 (12 / 24)     99.0 (14 / 26)
-Wide pair, timer        12.7 (35 / 75)       12.7 (60 / never)  1.3 (never / never)
-======================  ===================  =================  ===================
+======================  ====================  =================  ===================
+Configuration           9.6 kbaud             4.8 kbaud          2.4 kbaud
+======================  ====================  =================  ===================
+As described            11.7 (never / never)  7.0 (71 / never)   1.3 (never / never)
+Frequency known         80.3 (11 / 25)        80.0 (12 / 24)     84.7 (13 / 27)
+Frequency known, timer  100.0 (11 / 23)       100.0 (11 / 21)    99.0 (12 / 23)
+Wide pair, timer        15.7 (33 / 71)        11.3 (62 / never)  1.7 (never / never)
+======================  ====================  =================  ===================
 
 The description as written misses the target of 99 % acquisition from the
 32-symbol preamble. With the frequency known, the timing loop, the PLL and
-the synchronizer of sections 6 to 8 deliver 99.0 to 99.7 % of the bursts,
+the synchronizer of sections 6 to 8 deliver 99.0 to 100.0 % of the bursts,
 once the search timer is restarted by dotting runs, so the frequency
 acquisition is what fails. Without that restart the search timeout falls
-inside a preamble in 15 to 21 % of the bursts, because the squelch is
+inside a preamble in 15 to 20 % of the bursts, because the squelch is
 open on the noise and the timer runs from the first open symbol.
 
 The FLL cannot remove offsets of up to 2.4 kHz within the preamble for three
-reasons. The narrow pair is blind to the preamble (section 6.1). The loop
-sees its own corrections only after the filter delay of 16 samples and the
-three samples of section 4.2, which limits its bandwidth to a few percent of
-the symbol rate. At 10 dB Eb/N0 the AGC, which measures the full 38.4 kHz
-band, leaves the in-band signal 1.5 dB (9.6 kbaud) to 4 dB (2.4 kbaud) below
-the level at which the gains are stated. The acquisition gains of the PLL
-then pull in a residual offset of about 0.02 of the symbol rate (200 Hz at
-9.6 kbaud). A frequency acquisition that reaches that accuracy within about
-20 symbols of the burst start, with the search timer restarted by dotting
-runs, would meet the target. No FLL gain from 1/100 to 1/14 of the error
-per sample, with either pair, did so in the model.
+reasons. In the model the narrow pair gives no error on the preamble,
+because its two tones fall symmetrically into the upper and lower lobes, so
+4 Im(A conj(B)) is zero at any offset up to 0.25 of the symbol rate. Section
+6.1 expects a response that peaks at 0.125, and the model follows the
+filters of section 5. The loop sees its own corrections only after the
+filter delay of 16 samples and the three samples of section 4.2, which
+limits its bandwidth to a few percent of the symbol rate. At 10 dB Eb/N0 the
+AGC also takes in noise of 0.4 (9.6 kbaud) to 1.6 (2.4 kbaud) times the
+signal power in its 38.4 kHz band, so the in-band signal at the filters is
+1.5 to 4 dB below the level at which the gains are stated.
+
+The share of bursts delivered when the frequency word is loaded with an
+error of a fraction of the symbol rate, the FLL held and the search timer
+restarted by dotting runs, is listed below (100 bursts per figure, signs
+alternating). It shows how close a frequency acquisition must come before
+the PLL of section 7 takes over.
+
+=======================  =========  =========  =========
+Error                    9.6 kbaud  4.8 kbaud  2.4 kbaud
+=======================  =========  =========  =========
+0.01 of the symbol rate  99.0       100.0      98.0
+0.02 of the symbol rate  98.0       96.0       90.0
+0.04 of the symbol rate  78.0       38.0       7.0
+=======================  =========  =========  =========
+
+Even the smallest error of the table fails the target at some rate, so a
+frequency acquisition must come closer than 0.01 of the symbol rate.
 
 The delay from the beat that carries the centre of the last sync symbol to
-the TIMESTAMP beat is 4.50 symbols on average (4.24 to 4.81) over the
+the TIMESTAMP beat is 4.54 symbols on average (4.24 to 4.85) over the
 delivered bursts.
 
 10.2 Bit error rate
@@ -860,35 +1082,38 @@ delivered bursts.
 The bit error rate over the payloads of delivered 64-byte frames at
 9.6 kbaud is listed below, 200 frames per point, next to coherent BPSK and
 the requirement's limit (theory at 1 dB less Eb/N0). The extremes alternate
-between +-2.4 kHz and +-100 ppm.
+between +-2.4 kHz and +-100 ppm, and points with fewer than 8,000 bits
+are not judged.
 
 ======================  ====================  ========  ========  ========  ========  ======
 Configuration           Offsets               Eb/N0 dB  Theory    Limit     Model     Bits
 ======================  ====================  ========  ========  ========  ========  ======
-As described            0 Hz, 0 ppm           4         1.25e-02  2.29e-02  1.52e-02  2560
-As described            0 Hz, 0 ppm           6         2.39e-03  5.95e-03  4.19e-03  7168
-As described            0 Hz, 0 ppm           7         7.73e-04  2.39e-03  1.87e-03  12288
-As described            0 Hz, 0 ppm           8         1.91e-04  7.73e-04  3.91e-04  7680
+As described            0 Hz, 0 ppm           4         1.25e-02  2.29e-02  1.63e-02  11776
+As described            0 Hz, 0 ppm           6         2.39e-03  5.95e-03  3.37e-03  28160
+As described            0 Hz, 0 ppm           7         7.73e-04  2.39e-03  1.31e-03  40448
+As described            0 Hz, 0 ppm           8         1.91e-04  7.73e-04  4.39e-04  40960
 As described            +-2.4 kHz, +-100 ppm  4         1.25e-02  2.29e-02  none      0
 As described            +-2.4 kHz, +-100 ppm  6         2.39e-03  5.95e-03  none      0
 As described            +-2.4 kHz, +-100 ppm  7         7.73e-04  2.39e-03  none      0
 As described            +-2.4 kHz, +-100 ppm  8         1.91e-04  7.73e-04  none      0
-Frequency known, timer  0 Hz, 0 ppm           4         1.25e-02  2.29e-02  1.51e-02  54272
-Frequency known, timer  0 Hz, 0 ppm           6         2.39e-03  5.95e-03  3.26e-03  90624
-Frequency known, timer  0 Hz, 0 ppm           7         7.73e-04  2.39e-03  1.15e-03  100864
-Frequency known, timer  0 Hz, 0 ppm           8         1.91e-04  7.73e-04  3.26e-04  101376
-Frequency known, timer  +-2.4 kHz, +-100 ppm  4         1.25e-02  2.29e-02  1.51e-02  60928
-Frequency known, timer  +-2.4 kHz, +-100 ppm  6         2.39e-03  5.95e-03  3.54e-03  88064
-Frequency known, timer  +-2.4 kHz, +-100 ppm  7         7.73e-04  2.39e-03  1.19e-03  99840
-Frequency known, timer  +-2.4 kHz, +-100 ppm  8         1.91e-04  7.73e-04  4.04e-04  101376
+Frequency known, timer  0 Hz, 0 ppm           4         1.25e-02  2.29e-02  1.53e-02  53760
+Frequency known, timer  0 Hz, 0 ppm           6         2.39e-03  5.95e-03  3.30e-03  92672
+Frequency known, timer  0 Hz, 0 ppm           7         7.73e-04  2.39e-03  1.10e-03  99328
+Frequency known, timer  0 Hz, 0 ppm           8         1.91e-04  7.73e-04  2.73e-04  102400
+Frequency known, timer  +-2.4 kHz, +-100 ppm  4         1.25e-02  2.29e-02  1.47e-02  60416
+Frequency known, timer  +-2.4 kHz, +-100 ppm  6         2.39e-03  5.95e-03  3.56e-03  88576
+Frequency known, timer  +-2.4 kHz, +-100 ppm  7         7.73e-04  2.39e-03  1.12e-03  96256
+Frequency known, timer  +-2.4 kHz, +-100 ppm  8         1.91e-04  7.73e-04  3.17e-04  100864
 ======================  ====================  ========  ========  ========  ========  ======
 
-As described, 1 of the 1 points with at least 8,000 bits are within the limit, and 7 points have fewer bits.
-Frequency known, timer, 8 of the 8 points with at least 8,000 bits are within the limit, and 0 points have fewer bits.
+In the configuration "As described", all 4 judged points are within the
+limit. In the configuration "Frequency known, timer", all 8 judged points
+are within the limit.
 
 10.3 False starts
 -----------------
 
-Noise alone at -40 dBFS, with the squelch open (SQ_LEVEL 60) and the reset
-values of DOT_RUN and SYNC_ERR, gave 0 frame starts in 400000 symbols at
-9.6 kbaud, 0.00 per 100,000 symbols against the limit of 1.
+The described configuration, on 16 channels of noise alone at -40 dBFS with
+the squelch open (SQ_LEVEL 60) and the reset values of DOT_RUN and SYNC_ERR,
+made 0 frame starts in 400,000 symbols at 9.6 kbaud. That is 0.00 per
+100,000 symbols, against the limit of 1.

@@ -57,10 +57,10 @@ module mtk_dd_pll #(
   localparam ROW_W = ROW_GEN_LSB + `MTK_GEN_W;
 
   // Loop gains as left shifts of the phase error into 2^-24 turn units
-  localparam KP_SHIFT_ACQ = 8;
-  localparam KI_SHIFT_ACQ = 5;
-  localparam KP_SHIFT_TRACK = 6;
-  localparam KI_SHIFT_TRACK = 1;
+  localparam KP_SHIFT_ACQ = 9;
+  localparam KI_SHIFT_ACQ = 6;
+  localparam KP_SHIFT_TRACK = 8;
+  localparam KI_SHIFT_TRACK = 4;
 
   localparam LOCK_SHIFT = 4;
   localparam GEAR_MAX = 8;

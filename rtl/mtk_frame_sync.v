@@ -283,7 +283,8 @@ module mtk_frame_sync #(
   wire frame_abort = slip_abort || lost_abort || length_abort;
   wire frame_end = (state_reg == ST_CRC) && crc_done && !frame_abort;
   wire payload_byte = (state_reg == ST_PAYLOAD) && byte_done && !frame_abort;
-  wire search_timeout = (state_reg == ST_SEARCH) && !start && (timer_reg >= SEARCH_TIMEOUT);
+  wire search_timeout = (state_reg == ST_SEARCH) && !start && !dotting_reg &&
+      (timer_reg >= SEARCH_TIMEOUT);
 
   reg [STATE_W-1:0] state_next;
   reg [TIMER_W-1:0] timer_next;
@@ -305,7 +306,8 @@ module mtk_frame_sync #(
     clip_next   = clip_reg || side_reg[`MTK_SIDE_CLIP];
     case (state_reg)
       ST_IDLE, ST_SEARCH: begin
-        timer_next = (state_reg == ST_IDLE) ? {{(TIMER_W - 1) {1'b0}}, 1'b1} : timer_reg + 1'b1;
+        timer_next = (state_reg == ST_IDLE || dotting_reg) ? {{(TIMER_W - 1) {1'b0}}, 1'b1} :
+            timer_reg + 1'b1;
         if (start) begin
           state_next = ST_LENGTH;
           count_next = {COUNT_W{1'b0}};

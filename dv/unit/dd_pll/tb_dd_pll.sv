@@ -215,8 +215,8 @@ module tb_dd_pll;
     error = exp_bit ? y_im : -y_im;
 
     model_integ[ch] =
-        clamp(model_integ[ch] + (error <<< (track ? 1 : 5)), -(1 << 21), (1 << 21) - 1);
-    model_phase[ch] = (model_phase[ch] + (error <<< (track ? 6 : 8)) + model_integ[ch]) &
+        clamp(model_integ[ch] + (error <<< (track ? 4 : 6)), -(1 << 21), (1 << 21) - 1);
+    model_phase[ch] = (model_phase[ch] + (error <<< (track ? 8 : 9)) + model_integ[ch]) &
         24'hFF_FFFF;
 
     gear = 0;
@@ -627,8 +627,10 @@ module tb_dd_pll;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
+    // The m_freq bound is five times the rms jitter of the integrator at the
+    // acquisition gains, about 37 header units at 10 dB
     case (mode)
-      "lock":   run_lock(100, 160, lock_bound, snr_db, 0.004, 120);
+      "lock":   run_lock(100, 160, lock_bound, snr_db, 0.004, 180);
       "slip":   run_slip(600, 300);
       "invert": run_invert(3000);
       "snr":    run_snr(snr_db, 1200, 2000);

@@ -651,6 +651,30 @@ module tb_frame_sync;
       stream[3].push_back(s);
     end
     add_idle(3, 3, 1'b0);
+    // channel 3 again: a dotting run restarts the search timer, so the
+    // timeout comes 127 symbols after the last dotting symbol
+    for (int k = 0; k < 40; k++) begin
+      sym_t s = idle_symbol(k % 3 == 0, 1'b1);
+      s.busy = 1;
+      stream[3].push_back(s);
+    end
+    for (int k = 0; k < 10; k++) begin
+      sym_t s = idle_symbol(k % 2 == 1, 1'b1);
+      s.busy = 1;
+      stream[3].push_back(s);
+    end
+    for (int k = 0; k < 126; k++) begin
+      sym_t s = idle_symbol(k % 3 == 0, 1'b1);
+      s.busy = 1;
+      stream[3].push_back(s);
+    end
+    begin
+      sym_t s = idle_symbol(1'b1, 1'b0);
+      s.busy = 0;
+      s.ev_code = `MTK_EV_REACQ;
+      stream[3].push_back(s);
+    end
+    add_idle(3, 3, 1'b0);
     run_streams();
     clear_all();
   endtask
