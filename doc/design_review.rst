@@ -12,7 +12,7 @@ Mintaka-RX design review
 The plan was reviewed by engineers who had no part in it, with only the
 requirements and the plan in hand. Each finding below is a failing case that
 was worked through the plan step by step. The last column names the test or
-run in this repository that covers it, as listed by ``make test``.
+run in this repository that covers it, as ``folder/test`` of ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -33,15 +33,18 @@ run in this repository that covers it, as listed by ``make test``.
      - Three-sample delay, three-entry history with the 4-sps index and
        the clear generation, assertion that the entry is present, same
        delay in the reference model.
-     - ``top/isolation_b2b``, ``unit/derotator`` history test,
-       derotator checker
+     - ``top/isolation_spacing`` (channel 5 bit for bit with its beats in
+       consecutive slots and spaced), ``fll_timing/fll_pullin_back_to_back``,
+       ``derotator/back_to_back_history``, the derotator checker's
+       history-index assertion
    * - 2
      - Stale FLL history across a clear: the first samples after a clear
        read errors written before it, or never-written RAM after reset.
      - medium
      - History entries carry the clear generation and read as zero when
        older. The derotator also skips three samples after a reacquire.
-     - ``top/clear_midframe``, ``unit/derotator``
+     - ``derotator/stale_generations``, ``fll_timing/fll_history_acq_track``,
+       ``top/clear_midframe``
    * - 3
      - Entry fields and CIC state in one bank. With decimation by 2 and
        beats in consecutive slots, the next slot needs the sample index
@@ -49,21 +52,21 @@ run in this repository that covers it, as listed by ``make test``.
      - medium
      - Separate entry store in the context engine, read before issue and
        written right after. CIC state in the decimator's own bank.
-     - ``unit/decimator`` back-to-back tests at each ratio,
-       ``unit/ctx_engine``
+     - ``decimator/back_to_back_d1``, ``_d2``, ``_d4``,
+       ``ctx_engine/random_4ch``
    * - 4
      - Input FIFO in a single-port RAM: a 128-beat channelizer burst blocks
        slot reads and the FIFO overruns after about 17 frames.
      - high
      - 256 x 32 dual-port FIFO, reads never blocked.
-     - ``top/burst_all128_40``, ``unit/input_sched``
+     - ``top/burst_all128_40``, ``input_sched/burst_128ch``
    * - 5
      - A frame FIFO of 2,048 words cannot hold 128 maximum frames that end
        together, and which frames are lost depends on other channels.
      - high
      - Two 64-byte pages per channel, header records per page, a 256-entry
        queue of page descriptors read straight by the stream master.
-     - ``top/sync_all128``, ``unit/frame_out``
+     - ``top/sync_all128``, ``frame_out/frame_out_burst_128_stalled``
    * - 6
      - One event slot per channel: a committed configuration is
        overwritten by a later reacquire, and the channel stops decoding.
@@ -71,33 +74,36 @@ run in this repository that covers it, as listed by ``make test``.
      - One write port with priority merging, configuration and clear
        events stay until applied, stale events discarded by clear
        generation, assertion that an event applies at its target.
-     - ``unit/ctx_engine`` event tests, ``top/rate_change``
+     - ``ctx_engine/event_storm_8ch``, ``ctx_engine/config_churn_4ch``,
+       the context-engine checker's event assertion, ``top/rate_change``
    * - 7
      - A configuration committed between burst start and sync found clears
        the loops under the sync word and loses the frame.
      - medium
      - Busy from burst detection to frame end. Only rate changes and
        disables wait and clear.
-     - ``top/rate_change``, ``unit/frame_sync``
+     - ``top/rate_change``, ``frame_sync/config_when_idle``
    * - 8
      - A clear in mid-frame discards the frame with no abort, count or
        interrupt.
      - medium
      - Init and discard clears. A discard clear inside a frame sends a
        counted abort that frees the page.
-     - ``top/clear_midframe``, ``unit/frame_sync``
+     - ``top/clear_midframe``, ``frame_sync/slip_and_clear_abort``
    * - 9
      - Context of about 1.4 kbit per channel against the requirement of
        about 1.2 kbit.
      - medium
      - Delay line at 10 + 10 bits, payload in the output pages.
-     - Bits per channel in the architecture document; ``top/awgn_*``
+     - Bits per channel in the architecture document; BER points
+       ``top/awgn_ebn0_4`` to ``_8``. The carrier estimator added later
+       brings the context above the requirement's figure (known issue).
    * - 10
      - An exact 16-bit sync match against both polarities gives 3.05 false
        starts per 100,000 noise symbols.
      - medium
      - Dotting run before the sync word, squelch and lock gates.
-     - ``top/noise_only``, ``unit/frame_sync`` false-start test
+     - ``top/noise_only``, ``frame_sync/noise_reset_values``
 
 2 Second review
 ===============
@@ -119,26 +125,29 @@ Nothing was run for them before the design.
        filters, a stable band-edge FLL pulls in too slowly for the
        32-symbol preamble.
      - high
-     - Open. Listed as a known issue.
-     - ``top/acq_rate_2k4``
+     - A feed-forward carrier estimate from the start of the burst is loaded
+       into the derotator once, and the FLL tracks the residual.
+     - ``top/acq_rate_0``, ``_1``, ``_2``, ``freq_est`` unit tests
    * - 12
      - At 9.6 kbaud the wide band-edge pair reaches into the adjacent
        channel and pulls the carrier the wrong way.
      - high
-     - Fixed in the specification: at 9.6 kbaud the narrow pair is used in
-       acquisition too.
-     - ``unit/fll_timing``
+     - Fixed: at 9.6 kbaud the narrow pair is used in acquisition too. The
+       narrow pair was then moved to the band edge (0.625 Rs), because at
+       0.5 Rs its error was zero on the preamble.
+     - ``top/adjacent`` (fails on 1 of 12 frames, known issue),
+       ``fll_timing/fll_pullin_preamble_4ch``
    * - 13
      - A rate change or disable written after a clear command is lost when
        the clear discards the commit event.
      - high
      - Fixed: the configuration stays pending in the registers until a
        clear or a commit applies it, and every clear loads it.
-     - ``unit/ctx_engine``
+     - ``ctx_engine/config_churn_4ch``, ``top/cfg_pending``
    * - 14
      - Reacquisition keeps the previous burst's carrier frequency, which
        doubles the pull-in range for the next burst.
      - medium
      - Fixed: a reacquire zeroes the frequency word and the PLL integrator
        and skips older FLL errors. A slip in a frame aborts it.
-     - ``top/b2b_opposite``
+     - ``top/b2b_opposite``, ``derotator/stale_generations``
