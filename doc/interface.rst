@@ -256,10 +256,10 @@ A dropped or aborted frame produces no output words.
 ----------------
 
 Every access completes in the cycle in which ``s_apb_penable`` is high, with
-no wait state, once reset is over. A read returns the register as it is in
-that cycle, and a write takes effect from the next cycle. Addresses are byte
-addresses and every register is 32 bits wide. The rules below apply to every
-register.
+no wait state, once reset is over. A read returns the register as it was in
+the setup phase, and a write takes effect from the next cycle. Addresses are
+byte addresses and every register is 32 bits wide. The rules below apply to
+every register.
 
 * An address that is not listed, or is not a multiple of 4, completes with
   ``s_apb_pslverr`` high. A write there changes nothing and a read returns 0.

@@ -308,17 +308,10 @@ module mtk_agc #(
   wire [POWER_W-1:0] rise = (inst_fixed - power_reg) >> FAST_SHIFT;
   wire [POWER_W-1:0] fall = (power_reg - inst_fixed) >> SLOW_SHIFT;
   wire [SUM_W:0] run_total = {1'b0, sum_reg} + {{SUM_W - SQUARE_W + 1{1'b0}}, inst_power_reg};
-  wire run_full = (run_reg == {RUN_W{1'b1}});
-  wire [POWER_W-1:0] run_mean = {
-    {POWER_W - SUM_W - POWER_FRAC + RUN_W - 1{1'b0}}, run_total, {POWER_FRAC - RUN_W{1'b0}}
-  };
 
   reg blank;
   reg [HOLD_W-1:0] hold_next;
   reg guard_next;
-  reg [POWER_W-1:0] power_next;
-  reg [SUM_W-1:0] sum_next;
-  reg [RUN_W-1:0] run_next;
 
   always @(*) begin
     if (hold_reg != {HOLD_W{1'b0}}) begin
@@ -334,22 +327,60 @@ module mtk_agc #(
       hold_next  = {HOLD_W{1'b0}};
       guard_next = 1'b0;
     end
+  end
 
+  // Comparisons and differences are registered at pipe_reg[4], and the update
+  // is chosen from them in the next cycle, in which the bank write takes it.
+  reg               blank_reg;
+  reg [ HOLD_W-1:0] hold_next_reg;
+  reg               guard_next_reg;
+  reg               attack_reg;
+  reg               low_reg;
+  reg [    SUM_W:0] run_total_reg;
+  reg [POWER_W-1:0] step_reg;
+  reg               step_carry_reg;
+
+  always @(posedge clk) begin
+    if (pipe_reg[4]) begin
+      blank_reg      <= blank;
+      hold_next_reg  <= hold_next;
+      guard_next_reg <= guard_next;
+      attack_reg     <= attack;
+      low_reg        <= low;
+      run_total_reg  <= run_total;
+      step_reg       <= attack ? rise : ~fall;
+      step_carry_reg <= !attack;
+    end
+  end
+
+  wire run_full = (run_reg == {RUN_W{1'b1}});
+  wire [POWER_W-1:0] run_mean = {
+    {POWER_W - SUM_W - POWER_FRAC + RUN_W - 1{1'b0}}, run_total_reg, {POWER_FRAC - RUN_W{1'b0}}
+  };
+
+  // Rise or fall, the fall as its two's complement
+  wire [POWER_W-1:0] power_stepped = power_reg + step_reg + {{(POWER_W - 1) {1'b0}}, step_carry_reg};
+
+  reg [POWER_W-1:0] power_next;
+  reg [SUM_W-1:0] sum_next;
+  reg [RUN_W-1:0] run_next;
+
+  always @(*) begin
     power_next = power_reg;
     sum_next   = {SUM_W{1'b0}};
     run_next   = {RUN_W{1'b0}};
-    if (blank) begin
+    if (blank_reg) begin
       sum_next = sum_reg;
       run_next = run_reg;
     end else if (!freeze) begin
-      if (attack) begin
-        power_next = power_reg + rise;
-      end else if (low && run_full) begin
+      if (attack_reg) begin
+        power_next = power_stepped;
+      end else if (low_reg && run_full) begin
         power_next = run_mean;
       end else begin
-        power_next = power_reg - fall;
-        if (low) begin
-          sum_next = run_total[SUM_W-1:0];
+        power_next = power_stepped;
+        if (low_reg) begin
+          sum_next = run_total_reg[SUM_W-1:0];
           run_next = run_reg + 1'b1;
         end
       end
@@ -367,31 +398,60 @@ module mtk_agc #(
   wire signed [LEVEL_W-1:0] close_level = open_level - SQ_HYSTERESIS;
   wire sq_next = sq_reg ? (rssi_wide > close_level) : (rssi_wide >= open_level);
 
-  reg blank_reg;
   reg sq_out_reg;
 
   always @(posedge clk) begin
     if (pipe_reg[4]) begin
-      row_next                         <= {ROW_W{1'b0}};
-      row_next[ROW_POWER_LSB+:POWER_W] <= power_next;
-      row_next[ROW_SUM_LSB+:SUM_W]     <= sum_next;
-      row_next[ROW_RUN_LSB+:RUN_W]     <= run_next;
-      row_next[ROW_HOLD_LSB+:HOLD_W]   <= hold_next;
-      row_next[ROW_GUARD]              <= guard_next;
-      row_next[ROW_SQ]                 <= sq_next;
-      blank_reg                        <= blank;
-      sq_out_reg                       <= sq_next;
+      sq_out_reg <= sq_next;
     end
+  end
+
+  always @(*) begin
+    row_next                         = {ROW_W{1'b0}};
+    row_next[ROW_POWER_LSB+:POWER_W] = power_next;
+    row_next[ROW_SUM_LSB+:SUM_W]     = sum_next;
+    row_next[ROW_RUN_LSB+:RUN_W]     = run_next;
+    row_next[ROW_HOLD_LSB+:HOLD_W]   = hold_next_reg;
+    row_next[ROW_GUARD]              = guard_next_reg;
+    row_next[ROW_SQ]                 = sq_out_reg;
   end
 
   // ==========================================================================
   // Scaling, rounding and saturation
   // ==========================================================================
+  // Rounding by half an LSB is split into a shift by one bit less, an
+  // increment and the last shift. The saturation bounds depend only on the
+  // shift and are registered ahead, so they are compared with the product
+  // itself in parallel with the shift.
+  localparam LIMIT_W = PROD_W + 2;
+
+  wire signed [LIMIT_W-1:0] unit = $signed({{LIMIT_W - 1{1'b0}}, 1'b1} << shift_reg);
+  wire signed [LIMIT_W-1:0] half_unit = unit >>> 1;
+  wire signed [LIMIT_W-1:0] high_limit = (unit <<< (OUT_W - 1)) - half_unit;
+  wire signed [LIMIT_W-1:0] low_limit = unit - (unit <<< (OUT_W - 1)) - half_unit;
+
+  reg [SHIFT_W-1:0] shift_less_reg;
+  reg signed [LIMIT_W-1:0] high_limit_reg;
+  reg signed [LIMIT_W-1:0] low_limit_reg;
+
+  always @(posedge clk) begin
+    if (pipe_reg[4]) begin
+      shift_less_reg <= shift_reg - 1'b1;
+      high_limit_reg <= high_limit;
+      low_limit_reg  <= low_limit;
+    end
+  end
+
   wire signed [PROD_W-1:0] product = mult_p;
-  wire signed [PROD_W-1:0] half = $signed({{PROD_W - 1{1'b0}}, 1'b1} << (shift_reg - 1'b1));
-  wire signed [PROD_W-1:0] scaled = (product + half) >>> shift_reg;
-  wire [OUT_W-1:0] saturated = (scaled > OUT_MAX) ? OUT_MAX[OUT_W-1:0] :
-                               (scaled < OUT_MIN) ? OUT_MIN[OUT_W-1:0] : scaled[OUT_W-1:0];
+  wire signed [LIMIT_W-1:0] product_wide = {{(LIMIT_W - PROD_W) {product[PROD_W-1]}}, product};
+  // Only the bits that reach the output are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [PROD_W-1:0] halved = product >>> shift_less_reg;
+  wire [OUT_W:0] rounded = halved[OUT_W:0] + 1'b1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [OUT_W-1:0] saturated = (product_wide >= high_limit_reg) ? OUT_MAX[OUT_W-1:0] :
+                               (product_wide < low_limit_reg) ? OUT_MIN[OUT_W-1:0] :
+                               rounded[OUT_W:1];
   wire [OUT_W-1:0] sample = blank_reg ? {OUT_W{1'b0}} : saturated;
 
   reg [OUT_W-1:0] i_out_reg;

@@ -158,6 +158,9 @@ module mtk_ctx_engine #(
   wire              event_accept;
   wire [ADDR_W-1:0] event_index;
   wire [ IDX_W-1:0] event_target = ev_index + `MTK_EVENT_DELAY;
+  // Stored less one, so the due test at the commit compares it with the last
+  // IDX of the bank row and waits for no increment.
+  wire [ IDX_W-1:0] event_bound = event_target - 1'b1;
   wire              target_rd_en = beat_take && !(event_accept && (event_index == beat_index));
   wire [ IDX_W-1:0] target_rd_data;
 
@@ -169,7 +172,7 @@ module mtk_ctx_engine #(
       .clk    (clk),
       .wr_en  (event_accept),
       .wr_addr(event_index),
-      .wr_data(event_target),
+      .wr_data(event_bound),
       .rd_en  (target_rd_en),
       .rd_addr(beat_index),
       .rd_data(target_rd_data)
@@ -190,7 +193,7 @@ module mtk_ctx_engine #(
   always @(posedge clk) begin
     if (event_accept) begin
       bypass_index_reg  <= event_index;
-      bypass_target_reg <= event_target;
+      bypass_target_reg <= event_bound;
     end
   end
 
@@ -214,7 +217,7 @@ module mtk_ctx_engine #(
   wire last_track = entry_rd_data[ENTRY_TRACK];
 
   wire bypass_hit = bypass_valid_reg && (bypass_index_reg == ch);
-  wire [IDX_W-1:0] target = bypass_hit ? bypass_target_reg : target_rd_data;
+  wire [IDX_W-1:0] bound = bypass_hit ? bypass_target_reg : target_rd_data;
 
   // Last DPHASE of a 4-sps sample, D - 1
   function [DPHASE_W-1:0] dphase_last;
@@ -236,8 +239,10 @@ module mtk_ctx_engine #(
   wire [IDX_W-1:0] seq_idx = old_init ? {IDX_W{1'b0}} : last_idx + 1'b1;
   wire seq_dstrobe = (seq_dphase == old_dphase_last);
 
-  // Pending event, target compared modulo 2^32
-  wire [IDX_W-1:0] target_distance = seq_idx - target;
+  // Pending event, target compared modulo 2^32. The distance of IDX + 1 from
+  // the target equals that of IDX from the bound, and a channel with init
+  // pending has no due event.
+  wire [IDX_W-1:0] target_distance = last_idx - bound;
   wire command_clear = old_init || old_discard;
   wire event_due = !command_clear && (old_code != `MTK_EV_NONE) && seq_dstrobe &&
                    !target_distance[IDX_W-1];

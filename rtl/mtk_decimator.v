@@ -109,19 +109,22 @@ module mtk_decimator #(
   wire [CIC_W-1:0] q_wide = {{(CIC_W - IN_W) {q_reg[IN_W-1]}}, q_reg};
   wire [CIC_W-1:0] i_int1 = row[ROW_INT1*CIC_W+:CIC_W] + i_wide;
   wire [CIC_W-1:0] q_int1 = row[(ROW_Q+ROW_INT1)*CIC_W+:CIC_W] + q_wide;
-  wire [CIC_W-1:0] i_int2 = row[ROW_INT2*CIC_W+:CIC_W] + i_int1;
-  wire [CIC_W-1:0] q_int2 = row[(ROW_Q+ROW_INT2)*CIC_W+:CIC_W] + q_int1;
-  wire             clip_any = row[ROW_CLIP] || side_in_reg[`MTK_SIDE_CLIP];
+  // Second integrator as one sum of three, so the late bank data passes a
+  // single carry chain.
+  wire [CIC_W-1:0] i_int2 = row[ROW_INT2*CIC_W+:CIC_W] + row[ROW_INT1*CIC_W+:CIC_W] + i_wide;
+  wire [CIC_W-1:0] q_int2 = row[(ROW_Q+ROW_INT2)*CIC_W+:CIC_W] +
+      row[(ROW_Q+ROW_INT1)*CIC_W+:CIC_W] + q_wide;
+  wire clip_any = row[ROW_CLIP] || side_in_reg[`MTK_SIDE_CLIP];
 
-  reg  [CIC_W-1:0] i_int1_reg;
-  reg  [CIC_W-1:0] q_int1_reg;
-  reg  [CIC_W-1:0] i_int2_reg;
-  reg  [CIC_W-1:0] q_int2_reg;
-  reg  [CIC_W-1:0] i_delay1_reg;
-  reg  [CIC_W-1:0] q_delay1_reg;
-  reg  [CIC_W-1:0] i_delay2_reg;
-  reg  [CIC_W-1:0] q_delay2_reg;
-  reg              clip_reg;
+  reg [CIC_W-1:0] i_int1_reg;
+  reg [CIC_W-1:0] q_int1_reg;
+  reg [CIC_W-1:0] i_int2_reg;
+  reg [CIC_W-1:0] q_int2_reg;
+  reg [CIC_W-1:0] i_delay1_reg;
+  reg [CIC_W-1:0] q_delay1_reg;
+  reg [CIC_W-1:0] i_delay2_reg;
+  reg [CIC_W-1:0] q_delay2_reg;
+  reg clip_reg;
 
   always @(posedge clk) begin
     if (pipe_reg[1]) begin

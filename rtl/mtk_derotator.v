@@ -100,7 +100,6 @@ module mtk_derotator #(
   wire              clear = tag_reg[`MTK_TAG_CLR];
   wire              restart = clear || tag_reg[`MTK_TAG_REACQ];
   wire              first_beat = (tag_reg[`MTK_TAG_DPHASE] == {`MTK_DPHASE_W{1'b0}});
-  wire [SIDX_W-1:0] sample_index = tag_reg[`MTK_TAG_SIDX];
 
   // ==========================================================================
   // Context bank and FLL history read
@@ -130,26 +129,49 @@ module mtk_derotator #(
   // FLL correction of sample n - 3
   // ==========================================================================
   wire [PHASE_W-1:0] phase_old = restart ? {PHASE_W{1'b0}} : rd_data[ROW_PHASE_LSB+:PHASE_W];
-  wire [FREQ_W-1:0] freq_old = restart ? {FREQ_W{1'b0}} : rd_data[ROW_FREQ_LSB+:FREQ_W];
-  wire [HOLD_W-1:0] hold_old = clear ? {HOLD_W{1'b0}} : rd_data[ROW_HOLD_LSB+:HOLD_W];
+  wire [ FREQ_W-1:0] freq_old = restart ? {FREQ_W{1'b0}} : rd_data[ROW_FREQ_LSB+:FREQ_W];
+  wire [ HOLD_W-1:0] hold_old = clear ? {HOLD_W{1'b0}} : rd_data[ROW_HOLD_LSB+:HOLD_W];
+
+  // Entry of sample n - 3 found by equality with three targets, which are
+  // registered with the sample so that only the compare follows the late
+  // history data.
+  reg  [ SIDX_W-1:0] target0_reg;
+  reg  [ SIDX_W-1:0] target1_reg;
+  reg  [ SIDX_W-1:0] target2_reg;
+  reg                history_old_reg;
+
+  wire [ SIDX_W-1:0] s_sample_index = s_tag[`MTK_TAG_SIDX];
+
+  always @(posedge clk) begin
+    if (s_valid) begin
+      target0_reg     <= s_sample_index - FLL_DELAY;
+      target1_reg     <= s_sample_index - FLL_DELAY + 16'd1;
+      target2_reg     <= s_sample_index - FLL_DELAY + 16'd2;
+      history_old_reg <= (s_sample_index >= FLL_DELAY);
+    end
+  end
 
   wire [SIDX_W-1:0] history_sidx = fll_rd_data[`MTK_FLLH_SIDX];
-  wire [SIDX_W-1:0] history_age = history_sidx - (sample_index - FLL_DELAY);
+  wire history_age0 = (history_sidx == target0_reg);
+  wire history_age1 = (history_sidx == target1_reg);
+  wire history_age2 = (history_sidx == target2_reg);
   wire history_gen_ok = (fll_rd_data[`MTK_FLLH_GEN] == tag_reg[`MTK_TAG_GEN]);
   wire fll_due = first_beat && !restart && (hold_old == {HOLD_W{1'b0}}) && history_gen_ok &&
-      (sample_index >= FLL_DELAY);
-  wire fll_present = (history_age <= 16'd2);
+      history_old_reg;
+  wire fll_present = history_age0 || history_age1 || history_age2;
 
   reg [ERR_W-1:0] correction;
 
   always @(*) begin
     correction = {ERR_W{1'b0}};
     if (fll_due && fll_present) begin
-      case (history_age[1:0])
-        2'd0:    correction = fll_rd_data[`MTK_FLLH_ERR0];
-        2'd1:    correction = fll_rd_data[`MTK_FLLH_ERR1];
-        default: correction = fll_rd_data[`MTK_FLLH_ERR2];
-      endcase
+      if (history_age0) begin
+        correction = fll_rd_data[`MTK_FLLH_ERR0];
+      end else if (history_age1) begin
+        correction = fll_rd_data[`MTK_FLLH_ERR1];
+      end else begin
+        correction = fll_rd_data[`MTK_FLLH_ERR2];
+      end
     end
   end
 
@@ -163,8 +185,6 @@ module mtk_derotator #(
   );
   wire [FREQ_W-1:0] freq_new = (freq_sum > FREQ_MAX) ? FREQ_MAX[FREQ_W-1:0] :
                                (freq_sum < FREQ_MIN) ? FREQ_MIN[FREQ_W-1:0] : freq_sum[FREQ_W-1:0];
-  wire [PHASE_W-1:0] phase_next = phase_old + {{(PHASE_W - FREQ_W) {freq_new[FREQ_W-1]}}, freq_new};
-
   reg [HOLD_W-1:0] hold_new;
 
   always @(*) begin
@@ -178,20 +198,45 @@ module mtk_derotator #(
   end
 
   // ==========================================================================
+  // Stage registers
+  // ==========================================================================
+  // The bank and history data arrive late in the cycle after s_valid, so the
+  // phase sum and the table lookups are left to the next cycles.
+  reg [PHASE_W-1:0] phase_reg;
+  reg [ FREQ_W-1:0] freq_reg;
+  reg [ HOLD_W-1:0] hold_reg;
+
+  always @(posedge clk) begin
+    if (pipe_reg[1]) begin
+      phase_reg <= phase_old;
+      freq_reg  <= freq_new;
+      hold_reg  <= hold_new;
+    end
+  end
+
+  wire [PHASE_W-1:0] phase_next = phase_reg + {{(PHASE_W - FREQ_W) {freq_reg[FREQ_W-1]}}, freq_reg};
+
+  always @(*) begin
+    row_next                         = {ROW_W{1'b0}};
+    row_next[ROW_PHASE_LSB+:PHASE_W] = phase_next;
+    row_next[ROW_FREQ_LSB+:FREQ_W]   = freq_reg;
+    row_next[ROW_HOLD_LSB+:HOLD_W]   = hold_reg;
+  end
+
+  // ==========================================================================
   // Quarter-wave table, cosine then sine
   // ==========================================================================
   localparam ANGLE_W = TABLE_ADDR_W + 2;
 
-  reg  [     ANGLE_W-1:0] angle_reg;
-  wire [     ANGLE_W-1:0] angle = pipe_reg[1] ? phase_old[PHASE_W-1-:ANGLE_W] : angle_reg;
+  wire [     ANGLE_W-1:0] angle = phase_reg[PHASE_W-1-:ANGLE_W];
   wire [             1:0] quadrant = angle[ANGLE_W-1-:2];
   wire [TABLE_ADDR_W-1:0] offset = angle[TABLE_ADDR_W-1:0];
   wire                    cos_mirror = !quadrant[0];
   wire                    cos_negate = quadrant[1] ^ quadrant[0];
   wire                    sin_mirror = quadrant[0];
   wire                    sin_negate = quadrant[1];
-  wire                    mirror = pipe_reg[1] ? cos_mirror : sin_mirror;
-  wire                    negate = pipe_reg[1] ? cos_negate : sin_negate;
+  wire                    mirror = pipe_reg[2] ? cos_mirror : sin_mirror;
+  wire                    negate = pipe_reg[2] ? cos_negate : sin_negate;
   wire [TABLE_ADDR_W-1:0] table_addr = mirror ? ~offset : offset;
   wire [     TABLE_W-1:0] table_value;
 
@@ -205,32 +250,9 @@ module mtk_derotator #(
 
   wire [TRIG_W-1:0] trig_value = negate ? -{1'b0, table_value} : {1'b0, table_value};
 
-  reg  [TRIG_W-1:0] cos_reg;
-  reg  [TRIG_W-1:0] sin_reg;
-  reg  [FREQ_W-1:0] freq_reg;
-
-  always @(posedge clk) begin
-    if (pipe_reg[1]) begin
-      angle_reg                        <= angle;
-      cos_reg                          <= trig_value;
-      freq_reg                         <= freq_new;
-      row_next                         <= {ROW_W{1'b0}};
-      row_next[ROW_PHASE_LSB+:PHASE_W] <= phase_next;
-      row_next[ROW_FREQ_LSB+:FREQ_W]   <= freq_new;
-      row_next[ROW_HOLD_LSB+:HOLD_W]   <= hold_new;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (pipe_reg[2]) begin
-      sin_reg <= trig_value;
-    end
-  end
-
   // ==========================================================================
   // Complex rotation by exp(-j phase)
   // ==========================================================================
-  wire [TRIG_W-1:0] trig_operand = pipe_reg[2] ? cos_reg : sin_reg;
   wire [PROD_W-1:0] i_product;
   wire [PROD_W-1:0] q_product;
 
@@ -240,7 +262,7 @@ module mtk_derotator #(
   ) u_mult_i (
       .clk(clk),
       .a  (i_reg),
-      .b  (trig_operand),
+      .b  (trig_value),
       .p  (i_product)
   );
 
@@ -250,7 +272,7 @@ module mtk_derotator #(
   ) u_mult_q (
       .clk(clk),
       .a  (q_reg),
-      .b  (trig_operand),
+      .b  (trig_value),
       .p  (q_product)
   );
 

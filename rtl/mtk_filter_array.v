@@ -223,7 +223,6 @@ module mtk_filter_array #(
           .issue_valid   (issue_valid_reg),
           .issue_cycle   (issue_cycle_reg),
           .product_valid (product_valid_reg),
-          .product_cycle (product_cycle_reg),
           .lane_issue    (lane_issue[lane]),
           .late_acc_i    (late_acc_i[lane*ACC_W+:ACC_W]),
           .late_acc_q    (late_acc_q[lane*ACC_W+:ACC_W]),

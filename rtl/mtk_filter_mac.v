@@ -23,7 +23,6 @@ module mtk_filter_mac #(
     input wire               issue_valid,
     input wire [CYCLE_W-1:0] issue_cycle,
     input wire               product_valid,
-    input wire [CYCLE_W-1:0] product_cycle,
 
     output wire                    lane_issue,
     output wire [       ACC_W-1:0] late_acc_i,
@@ -120,8 +119,18 @@ module mtk_filter_mac #(
   // ==========================================================================
   // Each run starts from its first product. The first run of a lane carries
   // the rounding bias of the filter output that it belongs to.
-  wire             run_start = (product_cycle == {CYCLE_W{1'b0}}) || (product_cycle == FIRST_LEN_C);
-  wire [ACC_W-1:0] start_value = (product_cycle == {CYCLE_W{1'b0}}) ? ROUND_BIAS_C : {ACC_W{1'b0}};
+  // The product cycle is the issue cycle two clocks later, so the run starts
+  // are decoded at issue and follow the multiplier stages in registers.
+  reg [1:0] first_start_reg;
+  reg [1:0] second_start_reg;
+
+  always @(posedge clk) begin
+    first_start_reg  <= {first_start_reg[0], issue_cycle == {CYCLE_W{1'b0}}};
+    second_start_reg <= {second_start_reg[0], issue_cycle == FIRST_LEN_C};
+  end
+
+  wire             run_start = first_start_reg[1] || second_start_reg[1];
+  wire [ACC_W-1:0] start_value = first_start_reg[1] ? ROUND_BIAS_C : {ACC_W{1'b0}};
   wire [ACC_W-1:0] product_i_ext = {{(ACC_W - PROD_W) {product_i[PROD_W-1]}}, product_i};
   wire [ACC_W-1:0] product_q_ext = {{(ACC_W - PROD_W) {product_q[PROD_W-1]}}, product_q};
   reg  [ACC_W-1:0] acc_i_reg;
@@ -146,9 +155,14 @@ module mtk_filter_mac #(
     if (HAS_EARLY != 0) begin : g_early
       reg [ACC_W-1:0] early_i_reg;
       reg [ACC_W-1:0] early_q_reg;
+      reg [      1:0] first_end_reg;
 
       always @(posedge clk) begin
-        if (product_valid && (product_cycle == FIRST_END_C)) begin
+        first_end_reg <= {first_end_reg[0], issue_cycle == FIRST_END_C};
+      end
+
+      always @(posedge clk) begin
+        if (product_valid && first_end_reg[1]) begin
           early_i_reg <= acc_i_next;
           early_q_reg <= acc_q_next;
         end

@@ -93,7 +93,7 @@ module mtk_regs #(
   wire access = s_apb_psel && s_apb_penable && ready_reg && rst_n;
 
   // ==========================================================================
-  // Address decode
+  // Address decode, setup phase
   // ==========================================================================
   wire [`MTK_APB_ADDR_W-1:0] addr = s_apb_paddr;
   wire aligned = (addr[1:0] == 2'b00);
@@ -136,14 +136,75 @@ module mtk_regs #(
   wire bad_rate = sel_cfg && s_apb_pstrb[0] && (s_apb_pwdata[`MTK_CFG_RATE] == 2'd3);
   wire error = !mapped || (s_apb_pwrite && (read_only || bad_rate));
 
-  wire write = access && s_apb_pwrite && !error;
-  wire read = access && !s_apb_pwrite && !error;
+  // ==========================================================================
+  // Transfer registers
+  // ==========================================================================
+  // Loaded in every cycle of psel, so they hold the setup phase, or the last
+  // cycle of an access held over reset, when the access completes. The
+  // protocol keeps address, direction, data and strobes stable until then.
+  reg error_reg;
+  reg write_reg;
+  reg sel_irq_enable_reg;
+  reg sel_frame_pend_reg;
+  reg sel_crc_pend_reg;
+  reg sel_ovr_pend_reg;
+  reg sel_cfg_reg;
+  reg sel_cmd_reg;
+  reg sel_crc_cnt_reg;
+  reg sel_ovr_cnt_reg;
+  reg sel_abt_cnt_reg;
+  reg [1:0] pend_word_reg;
+  reg [`MTK_CH_W-1:0] channel_reg;
+  reg [31:0] wdata_reg;
+  reg [3:0] wstrb_reg;
+  reg [31:0] rdata_reg;
+  reg [31:0] read_word;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      error_reg          <= 1'b0;
+      write_reg          <= 1'b0;
+      sel_irq_enable_reg <= 1'b0;
+      sel_frame_pend_reg <= 1'b0;
+      sel_crc_pend_reg   <= 1'b0;
+      sel_ovr_pend_reg   <= 1'b0;
+      sel_cfg_reg        <= 1'b0;
+      sel_cmd_reg        <= 1'b0;
+      sel_crc_cnt_reg    <= 1'b0;
+      sel_ovr_cnt_reg    <= 1'b0;
+      sel_abt_cnt_reg    <= 1'b0;
+      pend_word_reg      <= 2'd0;
+      channel_reg        <= {`MTK_CH_W{1'b0}};
+      wdata_reg          <= 32'd0;
+      wstrb_reg          <= 4'd0;
+      rdata_reg          <= 32'd0;
+    end else if (s_apb_psel) begin
+      error_reg          <= error;
+      write_reg          <= s_apb_pwrite && !error;
+      sel_irq_enable_reg <= sel_irq_enable;
+      sel_frame_pend_reg <= sel_frame_pend;
+      sel_crc_pend_reg   <= sel_crc_pend;
+      sel_ovr_pend_reg   <= sel_ovr_pend;
+      sel_cfg_reg        <= sel_cfg;
+      sel_cmd_reg        <= sel_cmd;
+      sel_crc_cnt_reg    <= sel_crc_cnt;
+      sel_ovr_cnt_reg    <= sel_ovr_cnt;
+      sel_abt_cnt_reg    <= sel_abt_cnt;
+      pend_word_reg      <= pend_word;
+      channel_reg        <= addr_channel;
+      wdata_reg          <= s_apb_pwdata;
+      wstrb_reg          <= s_apb_pstrb;
+      rdata_reg          <= s_apb_pwrite ? 32'd0 : read_word;
+    end
+  end
+
+  wire write = access && write_reg;
 
   // Written bits, each under its byte strobe
   wire [31:0] strobe_bits = {
-    {8{s_apb_pstrb[3]}}, {8{s_apb_pstrb[2]}}, {8{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}
+    {8{wstrb_reg[3]}}, {8{wstrb_reg[2]}}, {8{wstrb_reg[1]}}, {8{wstrb_reg[0]}}
   };
-  wire [31:0] ones_written = s_apb_pwdata & strobe_bits;
+  wire [31:0] ones_written = wdata_reg & strobe_bits;
   wire counter_clear = write && ones_written[0];
 
   // ==========================================================================
@@ -158,7 +219,7 @@ module mtk_regs #(
   wire [MAX_CHANNELS-1:0] crc_event = crc_fail_valid ? (one << crc_fail_channel) : {MAX_CHANNELS{1'b0}};
   wire [MAX_CHANNELS-1:0] abt_event = abort_valid ? (one << abort_channel) : {MAX_CHANNELS{1'b0}};
   wire [MAX_CHANNELS-1:0] frame_event = frame_queued_valid ? (one << frame_queued_channel) : {MAX_CHANNELS{1'b0}};
-  wire [MAX_CHANNELS-1:0] channel_select = one << addr_channel;
+  wire [MAX_CHANNELS-1:0] channel_select = one << channel_reg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
@@ -178,19 +239,19 @@ module mtk_regs #(
     for (c = 0; c < N; c = c + 1) begin : g_channel
       wire here = channel_select[c];
 
-      assign crc_clears[c] = counter_clear && sel_crc_cnt && here;
-      assign ovr_clears[c] = counter_clear && sel_ovr_cnt && here;
-      assign abt_clears[c] = counter_clear && sel_abt_cnt && here;
+      assign crc_clears[c] = counter_clear && sel_crc_cnt_reg && here;
+      assign ovr_clears[c] = counter_clear && sel_ovr_cnt_reg && here;
+      assign abt_clears[c] = counter_clear && sel_abt_cnt_reg && here;
 
       mtk_regs_channel u_channel (
           .clk         (clk),
           .rst_n       (rst_n),
-          .cfg_write   (write && sel_cfg && here),
+          .cfg_write   (write && sel_cfg_reg && here),
           .crc_clear   (crc_clears[c]),
           .ovr_clear   (ovr_clears[c]),
           .abt_clear   (abt_clears[c]),
-          .wdata       (s_apb_pwdata),
-          .wstrb       (s_apb_pstrb),
+          .wdata       (wdata_reg),
+          .wstrb       (wstrb_reg),
           .st_valid    (st_select[c]),
           .st_busy     (st_busy),
           .st_lock     (st_lock),
@@ -228,9 +289,9 @@ module mtk_regs #(
       clear_req_valid_reg   <= 1'b0;
       clear_req_channel_reg <= {`MTK_CH_W{1'b0}};
     end else begin
-      clear_req_valid_reg <= write && sel_cmd && ones_written[0];
-      if (write && sel_cmd) begin
-        clear_req_channel_reg <= addr_channel;
+      clear_req_valid_reg <= write && sel_cmd_reg && ones_written[0];
+      if (write && sel_cmd_reg) begin
+        clear_req_channel_reg <= channel_reg;
       end
     end
   end
@@ -246,10 +307,10 @@ module mtk_regs #(
   reg [N-1:0] ovr_pend_reg;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [MAX_CHANNELS-1:0] pend_clear = {{(MAX_CHANNELS - 32) {1'b0}}, ones_written} << {pend_word, 5'd0};
-  wire [MAX_CHANNELS-1:0] frame_pend_clear = (write && sel_frame_pend) ? pend_clear : {MAX_CHANNELS{1'b0}};
-  wire [MAX_CHANNELS-1:0] crc_pend_clear = (write && sel_crc_pend) ? pend_clear : {MAX_CHANNELS{1'b0}};
-  wire [MAX_CHANNELS-1:0] ovr_pend_clear = (write && sel_ovr_pend) ? pend_clear : {MAX_CHANNELS{1'b0}};
+  wire [MAX_CHANNELS-1:0] pend_clear = {{(MAX_CHANNELS - 32) {1'b0}}, ones_written} << {pend_word_reg, 5'd0};
+  wire [MAX_CHANNELS-1:0] frame_pend_clear = (write && sel_frame_pend_reg) ? pend_clear : {MAX_CHANNELS{1'b0}};
+  wire [MAX_CHANNELS-1:0] crc_pend_clear = (write && sel_crc_pend_reg) ? pend_clear : {MAX_CHANNELS{1'b0}};
+  wire [MAX_CHANNELS-1:0] ovr_pend_clear = (write && sel_ovr_pend_reg) ? pend_clear : {MAX_CHANNELS{1'b0}};
   wire [MAX_CHANNELS-1:0] ovr_event = in_ovr_event | page_ovr_event;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -278,8 +339,8 @@ module mtk_regs #(
       irq_enable_reg <= {`MTK_IRQ_W{1'b0}};
       irq_reg        <= 1'b0;
     end else begin
-      if (write && sel_irq_enable && s_apb_pstrb[0]) begin
-        irq_enable_reg <= s_apb_pwdata[`MTK_IRQ_W-1:0];
+      if (write && sel_irq_enable_reg && wstrb_reg[0]) begin
+        irq_enable_reg <= wdata_reg[`MTK_IRQ_W-1:0];
       end
       irq_reg <= |(irq_status & irq_enable_reg);
     end
@@ -309,8 +370,6 @@ module mtk_regs #(
   wire [MAX_CHANNELS-1:0] frame_pend_all = {{(MAX_CHANNELS - N) {1'b0}}, frame_pend_reg};
   wire [MAX_CHANNELS-1:0] crc_pend_all = {{(MAX_CHANNELS - N) {1'b0}}, crc_pend_reg};
   wire [MAX_CHANNELS-1:0] ovr_pend_all = {{(MAX_CHANNELS - N) {1'b0}}, ovr_pend_reg};
-
-  reg [31:0] read_word;
 
   always @(*) begin
     read_word = 32'd0;
@@ -365,7 +424,7 @@ module mtk_regs #(
   end
 
   assign s_apb_pready  = access;
-  assign s_apb_pslverr = access && error;
-  assign s_apb_prdata  = read ? read_word : 32'd0;
+  assign s_apb_pslverr = access && error_reg;
+  assign s_apb_prdata  = access ? rdata_reg : 32'd0;
 
 endmodule

@@ -123,7 +123,13 @@ module mtk_regs_channel (
     end
   end
 
-  wire cfg_pending = (enable_reg != act_enable) || (enable_reg && act_enable && (rate_reg != act_rate));
+  // The context engine adopts a written ENABLE of a disabled channel at the
+  // next edge. A read samples in its setup phase, so the adoption is shown
+  // here already, to keep it visible to a read that directly follows the write.
+  wire adopt = !act_enable && enable_reg;
+  wire active = act_enable || enable_reg;
+  wire [`MTK_RATE_W-1:0] active_rate = adopt ? rate_reg : act_rate;
+  wire cfg_pending = (enable_reg != active) || (enable_reg && active && (rate_reg != active_rate));
 
   always @(*) begin
     status_word                  = 32'd0;
@@ -131,8 +137,8 @@ module mtk_regs_channel (
     status_word[`MTK_ST_LOCK]    = lock_reg;
     status_word[`MTK_ST_SQ]      = squelch_reg;
     status_word[`MTK_ST_CFGPEND] = cfg_pending;
-    status_word[`MTK_ST_ACTIVE]  = act_enable;
-    status_word[`MTK_ST_RATE]    = act_rate;
+    status_word[`MTK_ST_ACTIVE]  = active;
+    status_word[`MTK_ST_RATE]    = active_rate;
     status_word[`MTK_ST_RSSI]    = rssi_reg;
     status_word[`MTK_ST_FREQ]    = freq_reg;
   end

@@ -668,6 +668,12 @@ module tb_regs #(
       st_rssi <= 8'h00;
       wr(mtk_hdr_ch_addr(channel, 0), (cfg_reset & ~en & ~hdr("MTK_RX_CFG_RATE_MASK")) |
          (written_enable ? en : 0) | (written_rate << hdr("MTK_RX_CFG_RATE_SHIFT")), 4'hF, 1'b0);
+      // A written ENABLE of a disabled channel is in effect at once: the
+      // context engine adopts it at the next edge, before the read samples.
+      if (!active && written_enable) begin
+        active = 1'b1;
+        active_rate = written_rate;
+      end
       pending = (written_enable != active) || (written_enable && active && written_rate != active_rate);
       expected |= busy ? hdr("MTK_RX_STATUS_BUSY_MASK") : 0;
       expected |= lock ? hdr("MTK_RX_STATUS_LOCK_MASK") : 0;
