@@ -17,8 +17,20 @@ TOP_LISTS      := $(wildcard dv/top/tests.list)
 
 all: lint test elab
 
-# Test command of the README: lint, tests, elaboration, mutants
-ci: lint test elab mutants
+# Test command of the README. Every step runs; the last line counts them.
+CI_STEPS       := lint test elab formal coverage mutants
+
+ci:
+	@pass=0; fail=0; \
+	for step in $(CI_STEPS); do \
+	  if $(MAKE) --no-print-directory $$step; then \
+	    pass=$$((pass + 1)); echo "ci step $$step: PASS"; \
+	  else \
+	    fail=$$((fail + 1)); echo "ci step $$step: FAIL"; \
+	  fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	test $$fail -eq 0
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -65,6 +77,12 @@ mutants-draw:
 # ----------------------------------------------------------------------------
 formal:
 	cd formal/ctx && sby -f ctx.sby
+
+# ----------------------------------------------------------------------------
+# Line and branch coverage of the RTL
+# ----------------------------------------------------------------------------
+coverage:
+	python3 dv/coverage/run_coverage.py
 
 # ----------------------------------------------------------------------------
 # Reference model figures
