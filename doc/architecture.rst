@@ -119,8 +119,10 @@ A read of the buffered row returns the buffered data, which is the only
 bypass. A unit reads the row of its sample no earlier than its ``s_valid``
 and writes it back at most 15 cycles after the read, so a channel that
 recurs in the next slot reads the updated row. Two rows per channel are
-allowed, on consecutive cycles. An assertion checks that a bank is never
-read at a row of an uncleared channel.
+allowed, on consecutive cycles. A row is used only after the channel's init
+clear (section 6), so no unit depends on a row that was never written. No
+assertion checks this at the banks; the context engine's reference test
+checks that every enable is followed by an init clear.
 
 Arrays over 4,096 bits map to the SRAM macros of IHP SG13G2 through
 ``mtk_sram_1p`` and ``mtk_sram_2p``. Smaller arrays are flip-flops. The

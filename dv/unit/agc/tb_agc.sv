@@ -272,7 +272,7 @@ module tb_agc #(
                    level_db[ch]
                    ));
             end
-            if ($abs(error_db) > $abs(worst)) worst = error_db;
+            if (error_db * error_db > worst * worst) worst = error_db;
           end
         end
       end
@@ -458,17 +458,240 @@ module tb_agc #(
   endtask
 
   // ==========================================================================
+  // Scenario: every beat against an exact model of power, blanking and gain
+  // ==========================================================================
+  typedef enum {
+    SEG_ZERO,
+    SEG_SMALL,
+    SEG_TONE,
+    SEG_IMPULSE,
+    SEG_NOISE
+  } segment_e;
+
+  longint   model_power[NUM_CHANNELS];
+  longint   model_sum[NUM_CHANNELS];
+  int       model_run[NUM_CHANNELS];
+  int       model_hold[NUM_CHANNELS];
+  bit       model_guard[NUM_CHANNELS];
+  segment_e segment[NUM_CHANNELS];
+  int       segment_left[NUM_CHANNELS];
+  int       noise_amplitude[NUM_CHANNELS];
+  int       gain_table[2][8];
+  int       log_table[16];
+  int       model_checks = 0;
+  int       zero_power_beats = 0;
+  int       clear_small_beats = 0;
+
+  function automatic void model_tables();
+    real centre;
+    for (int bin = 0; bin < 8; bin++) begin
+      centre = 1.0 + ($itor(bin) + 0.5) / 8.0;
+      gain_table[0][bin] = $rtoi(4.0 * 256.0 * $sqrt(2.0) / $sqrt(centre) + 0.5);
+      gain_table[1][bin] = $rtoi(4.0 * 256.0 * $sqrt(2.0) / $sqrt(2.0 * centre) + 0.5);
+    end
+    for (int k = 0; k < 16; k++) begin
+      log_table[k] = $rtoi(2560.0 * $log10(1.0 + ($itor(k) + 0.5) / 16.0) + 0.5);
+    end
+  endfunction
+
+  function automatic int leading_one(longint value);
+    int position;
+    position = 0;
+    for (int b = 0; b < 32; b++) if (value[b]) position = b;
+    return position;
+  endfunction
+
+  // Gain of P applied to one component, rounded half up and saturated
+  function automatic int model_scale(longint power, int component);
+    int e;
+    int exponent;
+    int bin;
+    longint product;
+    longint scaled;
+    int shift;
+    e = leading_one(power);
+    if (power == 0 || e < 8) begin
+      exponent = 0;
+      bin = 0;
+    end else begin
+      exponent = e - 8;
+      bin = (power >> (e - 3)) & 7;
+    end
+    shift = exponent / 2 + 2;
+    product = longint'(component) * gain_table[exponent%2][bin];
+    scaled = (product + (longint'(1) << (shift - 1))) >>> shift;
+    if (scaled > 2047) scaled = 2047;
+    if (scaled < -2047) scaled = -2047;
+    return int'(scaled);
+  endfunction
+
+  function automatic int model_rssi(longint power);
+    int e;
+    int k;
+    longint normalized;
+    if (power == 0) return -128;
+    e = leading_one(power);
+    normalized = (power << (31 - e)) & 64'hFFFF_FFFF;
+    k = (normalized >> 27) & 15;
+    return int'($floor($itor(771 * e + log_table[k] - 23889 + 128) / 256.0));
+  endfunction
+
+  // One beat through the model: checks the last result, then updates
+  function automatic void model_check(int ch, bit clear, int i, int q);
+    longint x;
+    longint x_fixed;
+    longint power_ref;
+    bit blank;
+    int expect_i;
+    int expect_q;
+    int expect_rssi;
+    if (clear) begin
+      model_power[ch] = 0;
+      model_sum[ch]   = 0;
+      model_run[ch]   = 0;
+      model_hold[ch]  = 0;
+      model_guard[ch] = 1'b0;
+    end
+    x = longint'(i) * i + longint'(q) * q;
+    x_fixed = x << 8;
+    power_ref = (model_power[ch] < 1024) ? 1024 : model_power[ch];
+
+    // Blanking
+    if (model_hold[ch] != 0) begin
+      blank = 1'b1;
+      model_hold[ch]--;
+    end else if (16 * x > power_ref && !model_guard[ch]) begin
+      blank = 1'b1;
+      model_hold[ch] = BLANK_HOLD;
+      model_guard[ch] = 1'b1;
+    end else begin
+      blank = 1'b0;
+      model_guard[ch] = 1'b0;
+    end
+
+    // Output from P before the update
+    expect_i = blank ? 0 : model_scale(model_power[ch], i);
+    expect_q = blank ? 0 : model_scale(model_power[ch], q);
+    expect_rssi = model_rssi(model_power[ch]);
+    if (!blank && model_power[ch] == 0 && x != 0) zero_power_beats++;
+    model_checks++;
+    if (last.i != expect_i || last.q != expect_q) begin
+      fail(ch, $sformatf(
+           "output %0d %0d, model %0d %0d (input %0d %0d, P %0d, blank %0d)",
+           last.i,
+           last.q,
+           expect_i,
+           expect_q,
+           i,
+           q,
+           model_power[ch],
+           blank
+           ));
+    end
+    if ($signed(last.side[`MTK_SIDE_RSSI]) != expect_rssi) begin
+      fail(ch, $sformatf(
+           "RSSI %0d, model %0d (P %0d)", $signed(last.side[`MTK_SIDE_RSSI]), expect_rssi,
+           model_power[ch]));
+    end
+
+    // Power update
+    if (!blank) begin
+      if (x_fixed > model_power[ch]) begin
+        model_power[ch] += (x_fixed - model_power[ch]) >> 3;
+        model_sum[ch] = 0;
+        model_run[ch] = 0;
+      end else if (16 * x_fixed < model_power[ch] && model_run[ch] == 7) begin
+        model_power[ch] = (model_sum[ch] + x) << 5;
+        model_sum[ch] = 0;
+        model_run[ch] = 0;
+      end else if (16 * x_fixed < model_power[ch]) begin
+        model_power[ch] -= (model_power[ch] - x_fixed) >> 8;
+        model_sum[ch] += x;
+        model_run[ch]++;
+      end else begin
+        model_power[ch] -= (model_power[ch] - x_fixed) >> 8;
+        model_sum[ch] = 0;
+        model_run[ch] = 0;
+      end
+    end
+  endfunction
+
+  task automatic model_beat(int ch);
+    bit [`MTK_TAG_W-1:0] tag;
+    bit clear;
+    int i;
+    int q;
+    if (segment_left[ch] == 0) begin
+      segment[ch] = segment_e'($urandom_range(4));
+      case (segment[ch])
+        SEG_ZERO:    segment_left[ch] = $urandom_range(40, 1);
+        SEG_SMALL:   segment_left[ch] = $urandom_range(12, 1);
+        SEG_TONE:    segment_left[ch] = $urandom_range(300, 10);
+        SEG_IMPULSE: segment_left[ch] = $urandom_range(3, 1);
+        default:     segment_left[ch] = $urandom_range(100, 10);
+      endcase
+      set_level(ch, -60.0 + 57.0 * $itor($urandom_range(1000)) / 1000.0);
+      noise_amplitude[ch] = 1 << $urandom_range(11);
+    end
+    clear = !source.started[ch] || ($urandom_range(99) < 3);
+    tag = clear ? source.clear_beat(ch, $urandom_range(2)) : source.next_beat(ch, 1'b0, 1'b0);
+    case (segment[ch])
+      SEG_ZERO: begin
+        i = 0;
+        q = 0;
+      end
+      SEG_SMALL: begin
+        i = $signed($urandom_range(20)) - 10;
+        q = $signed($urandom_range(20)) - 10;
+      end
+      SEG_TONE: tone(ch, i, q);
+      SEG_IMPULSE: begin
+        i = ($urandom_range(1) == 1) ? 2047 : -2048;
+        q = $signed($urandom_range(4000)) - 2000;
+      end
+      default: begin
+        i = $signed($urandom_range(2 * noise_amplitude[ch])) - noise_amplitude[ch];
+        q = $signed($urandom_range(2 * noise_amplitude[ch])) - noise_amplitude[ch];
+        if (i > 2047) i = 2047;
+        if (q > 2047) q = 2047;
+      end
+    endcase
+    segment_left[ch]--;
+    if (clear && i * i + q * q <= 64 && (i != 0 || q != 0)) clear_small_beats++;
+    send(ch, tag, i, q);
+    model_check(ch, tag[`MTK_TAG_CLR], i, q);
+  endtask
+
+  task automatic run_model(int channels, int beats);
+    model_tables();
+    for (int ch = 0; ch < channels; ch++) begin
+      segment_left[ch] = 0;
+      source.rate[ch] = $urandom_range(2);
+    end
+    for (int n = 0; n < beats; n++) begin
+      for (int ch = 0; ch < channels; ch++) model_beat(ch);
+    end
+    $display("%0d beats against the model, %0d unblanked at P = 0, %0d small beats on a clear",
+             model_checks, zero_power_beats, clear_small_beats);
+    if (zero_power_beats == 0 || clear_small_beats == 0) begin
+      fail(0, "no beat at P = 0 or no small beat on a clear");
+    end
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
   initial begin
     string scenario;
     int channels;
     int rate;
+    int beats;
     if (!$value$plusargs("seed=%d", seed)) seed = $urandom;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "settle";
     if (!$value$plusargs("channels=%d", channels)) channels = 1;
     if (!$value$plusargs("rate=%d", rate)) rate = 0;
     if (!$value$plusargs("reset_pmil=%d", reset_pmil)) reset_pmil = 0;
+    if (!$value$plusargs("beats=%d", beats)) beats = 2000;
     void'($urandom(seed));
     $display("tb_agc: %0d channels in the bank, seed %0d", NUM_CHANNELS, seed);
     if (channels > NUM_CHANNELS) channels = NUM_CHANNELS;
@@ -497,6 +720,7 @@ module tb_agc #(
       "impulse": run_impulse(channels);
       "squelch": run_squelch(channels);
       "track":   run_track(channels);
+      "model":   run_model(channels, beats);
       default:   $fatal(1, "unknown scenario %s", scenario);
     endcase
 

@@ -72,6 +72,8 @@ module tb_ctx_bank #(
   bit exp_known, tp_exp_known;
   bit [WIDTH-1:0] exp_data, tp_exp_data;
   int reads, tp_reads;
+  bit held_read;
+  int hit_reads;
 
   always @(posedge clk) begin
     cyc++;
@@ -115,13 +117,15 @@ module tb_ctx_bank #(
 
   // Random accesses within the rules of each wrapper
   always @(negedge clk) begin
-    rd_en   <= rst_n && ($urandom_range(0, 2) != 0);
-    rd_addr <= ADDR_W'($urandom_range(0, DEPTH - 1));
-    wr_en   <= 1'b0;
-    if (rst_n && $urandom_range(0, 1) == 0) begin
-      wr_en   <= 1'b1;
-      wr_addr <= ($urandom_range(0, 3) == 0) ? rd_addr : ADDR_W'($urandom_range(0, DEPTH - 1));
-      wr_data <= WIDTH'({$urandom, $urandom, $urandom, $urandom});
+    if (!held_read) begin
+      rd_en   <= rst_n && ($urandom_range(0, 2) != 0);
+      rd_addr <= ADDR_W'($urandom_range(0, DEPTH - 1));
+      wr_en   <= 1'b0;
+      if (rst_n && $urandom_range(0, 1) == 0) begin
+        wr_en   <= 1'b1;
+        wr_addr <= ($urandom_range(0, 3) == 0) ? rd_addr : ADDR_W'($urandom_range(0, DEPTH - 1));
+        wr_data <= WIDTH'({$urandom, $urandom, $urandom, $urandom});
+      end
     end
     tp_rd_en   <= rst_n && ($urandom_range(0, 1) == 0);
     tp_rd_addr <= ADDR_W'($urandom_range(0, DEPTH - 1));
@@ -133,7 +137,7 @@ module tb_ctx_bank #(
   // Keep the bank's one pending write, and no two-port row collision
   always @(negedge clk) begin
     #1;
-    if (bank_pending && rd_en && wr_en) begin
+    if (!held_read && bank_pending && rd_en && wr_en) begin
       if ($urandom_range(0, 1) == 0) wr_en <= 1'b0;
       else rd_en <= 1'b0;
     end
@@ -145,8 +149,52 @@ module tb_ctx_bank #(
     $fatal(1, "seed %0d: watchdog at cycle %0d", seed, cyc);
   end
 
+  // One bank cycle of the directed sequence, driven at the falling edge
+  task automatic bank_cycle(input bit read, input int read_row, input bit write, input int write_row,
+                            input bit [WIDTH-1:0] data);
+    rd_en   <= read;
+    rd_addr <= ADDR_W'(read_row);
+    wr_en   <= write;
+    wr_addr <= ADDR_W'(write_row);
+    wr_data <= data;
+    @(negedge clk);
+  endtask
+
+  // Held read data while later writes pass through the buffer
+  task automatic run_held_read(int rounds);
+    int first;
+    int second;
+    int other;
+    for (int round = 0; round < rounds; round++) begin
+      first  = $urandom_range(0, DEPTH - 1);
+      second = $urandom_range(0, DEPTH - 1);
+      other  = $urandom_range(0, DEPTH - 1);
+
+      // Read of the buffered row, then a second write posted behind it, then
+      // the second row on rd_addr without a read. The first read's data must
+      // stay on rd_data.
+      bank_cycle(0, other, 1, first, WIDTH'({$urandom, $urandom, $urandom, $urandom}));
+      bank_cycle(1, first, 0, other, '0);
+      hit_reads++;
+      bank_cycle(0, other, 1, second, WIDTH'({$urandom, $urandom, $urandom, $urandom}));
+      bank_cycle(0, second, 0, other, '0);
+      bank_cycle(0, second, 0, other, '0);
+
+      // Read of another row while a write waits in the buffer
+      bank_cycle(0, other, 1, second, WIDTH'({$urandom, $urandom, $urandom, $urandom}));
+      bank_cycle(1, first, 0, other, '0);
+      bank_cycle(0, second, 0, other, '0);
+      bank_cycle(0, $urandom_range(0, DEPTH - 1), 0, other, '0);
+    end
+    rd_en <= 1'b0;
+    wr_en <= 1'b0;
+    @(negedge clk);
+  endtask
+
   initial begin
     seed = $get_initial_random_seed();
+    held_read = $test$plusargs("held_read");
+    hit_reads = 0;
     rst_n = 1'b0;
     rd_en = 1'b0;
     wr_en = 1'b0;
@@ -158,9 +206,18 @@ module tb_ctx_bank #(
     tp_exp_known = 0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    repeat (CYCLES) @(negedge clk);
+    if (held_read) begin
+      run_held_read(CYCLES / 10);
+      $display("%0d reads of the buffered row followed by a second write", hit_reads);
+      if (hit_reads < CYCLES / 10 || reads < 2 * hit_reads) begin
+        $error("seed %0d: too few reads", seed);
+        errors++;
+      end
+    end else begin
+      repeat (CYCLES) @(negedge clk);
+    end
     $display("%0d x %0d: %0d bank reads, %0d two-port reads", DEPTH, WIDTH, reads, tp_reads);
-    if (reads < CYCLES / 3 || tp_reads < CYCLES / 4) begin
+    if (!held_read && (reads < CYCLES / 3 || tp_reads < CYCLES / 4)) begin
       $error("seed %0d: too few reads", seed);
       errors++;
     end

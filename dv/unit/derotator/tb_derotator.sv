@@ -124,6 +124,8 @@ module tb_derotator #(
   int at_limit = 0;
   int expect_limit;
   int skipped = 0;
+  int uniform_pct;
+  int exact_checks = 0;
 
   // Correction that the FLL would have written for a sample
   function automatic int correction(int ch, int gen, int sample);
@@ -160,6 +162,22 @@ module tb_derotator #(
     return row;
   endfunction
 
+  // Sine at the centre of phase bin k of 1024, quantized to 11 bits
+  function automatic longint bin_sine(int k);
+    real value;
+    value = 2047.0 * $sin(2.0 * PI * ($itor(k % 1024) + 0.5) / 1024.0);
+    return $rtoi(value + ((value >= 0.0) ? 0.5 : -0.5));
+  endfunction
+
+  // Product sum rounded by 2^-11, half up, and saturated
+  function automatic int round_product(longint sum);
+    longint result;
+    result = (sum + 1024) >>> 11;
+    if (result > 2047) result = 2047;
+    if (result < -2047) result = -2047;
+    return int'(result);
+  endfunction
+
   function automatic int saturate(real value);
     int result;
     result = $rtoi(value + ((value >= 0.0) ? 0.5 : -0.5));
@@ -178,6 +196,13 @@ module tb_derotator #(
     real ideal_i;
     real ideal_q;
     real bound;
+    real error_i;
+    real error_q;
+    int bin;
+    longint cosine;
+    longint sine;
+    int exact_i;
+    int exact_q;
     result_t seen;
 
     n = tag[`MTK_TAG_SIDX];
@@ -202,6 +227,11 @@ module tb_derotator #(
     angle = 2.0 * PI * $itor(phase_word[ch]) / $itor(1 << PHASE_W);
     ideal_i = $itor(i) * $cos(angle) + $itor(q) * $sin(angle);
     ideal_q = $itor(q) * $cos(angle) - $itor(i) * $sin(angle);
+    bin = phase_word[ch] >> (PHASE_W - 10);
+    cosine = bin_sine(bin + 256);
+    sine = bin_sine(bin);
+    exact_i = round_product(longint'(i) * cosine + longint'(q) * sine);
+    exact_q = round_product(longint'(q) * cosine - longint'(i) * sine);
     phase_word[ch] = (phase_word[ch] + freq_word[ch]) & ((1 << PHASE_W) - 1);
 
     side = {$urandom, $urandom};
@@ -251,11 +281,9 @@ module tb_derotator #(
     end
     // Table of 1024 phase steps and 11-bit values, rounding of the output
     bound = 0.0035 * $sqrt($itor(i) * $itor(i) + $itor(q) * $itor(q)) + 2.0;
-    if ($abs(
-            $itor(seen.i) - $itor(saturate(ideal_i))
-        ) > bound || $abs(
-            $itor(seen.q) - $itor(saturate(ideal_q))
-        ) > bound) begin
+    error_i = $itor(seen.i) - $itor(saturate(ideal_i));
+    error_q = $itor(seen.q) - $itor(saturate(ideal_q));
+    if (error_i > bound || -error_i > bound || error_q > bound || -error_q > bound) begin
       fail(ch, $sformatf(
            "rotated %0d %0d, expected %.1f %.1f (phase %0d)",
            seen.i,
@@ -263,6 +291,21 @@ module tb_derotator #(
            ideal_i,
            ideal_q,
            phase_word[ch]
+           ));
+    end
+
+    // Bit for bit against the table and rounding of the specification
+    exact_checks++;
+    if (seen.i != exact_i || seen.q != exact_q) begin
+      fail(ch, $sformatf(
+           "rotated %0d %0d, exact %0d %0d (input %0d %0d, bin %0d)",
+           seen.i,
+           seen.q,
+           exact_i,
+           exact_q,
+           i,
+           q,
+           bin
            ));
     end
   endtask
@@ -273,6 +316,12 @@ module tb_derotator #(
   function automatic void random_sample(output int i, output int q);
     real a;
     real angle;
+    // Components uniform over the whole range, at the saturation bounds too
+    if ($urandom_range(99) < uniform_pct) begin
+      i = $signed($urandom_range(4094)) - 2047;
+      q = $signed($urandom_range(4094)) - 2047;
+      return;
+    end
     a = 2047.0 * $itor($urandom_range(1000)) / 1000.0;
     angle = 2.0 * PI * $itor($urandom_range(999)) / 1000.0;
     i = saturate(a * $cos(angle));
@@ -359,7 +408,7 @@ module tb_derotator #(
       expected = $itor(freq_word[ch]) / $itor(1 << PHASE_W) * 38400.0;
       $display("channel %0d: word %0d/16, expected %.4f Hz, measured %.4f Hz", ch, freq_word[ch],
                expected, measured);
-      if ($abs(measured - expected) > 0.002) begin
+      if (measured - expected > 0.002 || expected - measured > 0.002) begin
         fail(ch, $sformatf("frequency %.4f Hz, expected %.4f Hz", measured, expected));
       end
     end
@@ -381,6 +430,7 @@ module tb_derotator #(
     if (!$value$plusargs("reacq_pmil=%d", reacq_pct)) reacq_pct = 5;
     if (!$value$plusargs("clear_pmil=%d", clear_pct)) clear_pct = 5;
     if (!$value$plusargs("reset_pmil=%d", reset_pmil)) reset_pmil = 0;
+    if (!$value$plusargs("uniform_pct=%d", uniform_pct)) uniform_pct = 0;
     void'($urandom(seed));
     $display("tb_derotator: %0d channels in the bank, seed %0d", NUM_CHANNELS, seed);
     if (channels > NUM_CHANNELS) channels = NUM_CHANNELS;
@@ -404,6 +454,8 @@ module tb_derotator #(
 
     $display("corrections applied %0d, skipped after a restart %0d, at the limit %0d", applied,
              skipped, at_limit);
+    $display("%0d beats compared bit for bit", exact_checks);
+    if (exact_checks == 0) fail(0, "no beat compared bit for bit");
     if (expect_limit != 0 && at_limit == 0) fail(0, "frequency limit never reached");
     if (reset_pmil != 0) $display("%0d resets in traffic", resets);
     if (scenario == "random" && (applied == 0 || skipped == 0)) begin
