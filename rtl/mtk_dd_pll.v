@@ -32,6 +32,9 @@ module mtk_dd_pll #(
   localparam TRIG_W = 12;
   localparam MULT_W = 17;
   localparam PROD_W = 2 * MULT_W;
+  localparam LOW_W = 8;
+  localparam HIGH_W = MULT_W - LOW_W;
+  localparam PART_W = MULT_W + HIGH_W;
   localparam LATENCY = 16;
 
   localparam PHASE_W = 24;
@@ -108,7 +111,7 @@ module mtk_dd_pll #(
   // Context bank
   // ==========================================================================
   wire [ROW_W-1:0] row_rd_data;
-  wire             row_wr_en = stage_reg[10];
+  wire             row_wr_en = stage_reg[13];
   wire [ROW_W-1:0] row_wr_data;
 
   mtk_ctx_bank #(
@@ -207,14 +210,12 @@ module mtk_dd_pll #(
   end
 
   // ==========================================================================
-  // Stages 3 to 6: rotation by the loop phase, then squares for the EVM
+  // Stages 3 to 7: rotation by the loop phase
   // ==========================================================================
   reg signed  [MULT_W-1:0] mult_a_x;
   reg signed  [MULT_W-1:0] mult_a_y;
   reg signed  [MULT_W-1:0] mult_b_x;
   reg signed  [MULT_W-1:0] mult_b_y;
-  wire        [PROD_W-1:0] mult_a_p;
-  wire        [PROD_W-1:0] mult_b_p;
 
   wire signed [ SYM_W-1:0] x_re = in_i_reg;
   wire signed [ SYM_W-1:0] x_im = in_q_reg;
@@ -225,6 +226,8 @@ module mtk_dd_pll #(
   wire signed [MULT_W-1:0] evm_re;
   wire signed [MULT_W-1:0] evm_im;
 
+  // The second product of the imaginary part takes the negated sine, so the
+  // rotation only ever adds the two products.
   always @(*) begin
     mult_a_x = x_re_wide;
     mult_a_y = cosine_wide;
@@ -234,7 +237,7 @@ module mtk_dd_pll #(
       mult_a_x = x_im_wide;
       mult_a_y = cosine_wide;
       mult_b_x = x_re_wide;
-      mult_b_y = sine_wide;
+      mult_b_y = -sine_wide;
     end else if (stage_reg[6]) begin
       mult_a_x = evm_re;
       mult_a_y = evm_re;
@@ -243,37 +246,83 @@ module mtk_dd_pll #(
     end
   end
 
+  // Each product is split into two partial products on the Y operand, and
+  // the next stage adds all four, because the full width misses the clock
+  wire [PART_W-1:0] mult_a_high_p;
+  wire [PART_W-1:0] mult_a_low_p;
+  wire [PART_W-1:0] mult_b_high_p;
+  wire [PART_W-1:0] mult_b_low_p;
+
   mtk_mult #(
       .A_W(MULT_W),
-      .B_W(MULT_W)
-  ) u_mult_a (
+      .B_W(HIGH_W)
+  ) u_mult_a_high (
       .clk(clk),
       .a  (mult_a_x),
-      .b  (mult_a_y),
-      .p  (mult_a_p)
+      .b  (mult_a_y[MULT_W-1:LOW_W]),
+      .p  (mult_a_high_p)
   );
 
   mtk_mult #(
       .A_W(MULT_W),
-      .B_W(MULT_W)
-  ) u_mult_b (
+      .B_W(LOW_W + 1)
+  ) u_mult_a_low (
       .clk(clk),
-      .a  (mult_b_x),
-      .b  (mult_b_y),
-      .p  (mult_b_p)
+      .a  (mult_a_x),
+      .b  ({1'b0, mult_a_y[LOW_W-1:0]}),
+      .p  (mult_a_low_p)
   );
 
-  // Rounded sum of the two products, 2^-11 for the table scale, saturated
-  localparam SUM_W = PROD_W + 1;
-  localparam signed [SUM_W-1:0] SYM_MAX = (1 <<< (SYM_W - 1)) - 1;
-  localparam signed [SUM_W-1:0] SYM_MIN = -(1 <<< (SYM_W - 1));
+  mtk_mult #(
+      .A_W(MULT_W),
+      .B_W(HIGH_W)
+  ) u_mult_b_high (
+      .clk(clk),
+      .a  (mult_b_x),
+      .b  (mult_b_y[MULT_W-1:LOW_W]),
+      .p  (mult_b_high_p)
+  );
 
-  wire signed [SUM_W-1:0] rot_sum = $signed(mult_a_p) + $signed(mult_b_p);
-  wire signed [SUM_W-1:0] rot_diff = $signed(mult_a_p) - $signed(mult_b_p);
-  wire signed [SUM_W-1:0] rot_value = stage_reg[4] ? rot_sum : rot_diff;
+  mtk_mult #(
+      .A_W(MULT_W),
+      .B_W(LOW_W + 1)
+  ) u_mult_b_low (
+      .clk(clk),
+      .a  (mult_b_x),
+      .b  ({1'b0, mult_b_y[LOW_W-1:0]}),
+      .p  (mult_b_low_p)
+  );
+
+  // Partial products in their place value
+  localparam SUM_W = PROD_W + 1;
+
+  wire signed [SUM_W-1:0] a_high = {{(SUM_W - PART_W) {mult_a_high_p[PART_W-1]}}, mult_a_high_p};
+  wire signed [SUM_W-1:0] a_low = {{(SUM_W - PART_W) {mult_a_low_p[PART_W-1]}}, mult_a_low_p};
+  wire signed [SUM_W-1:0] b_high = {{(SUM_W - PART_W) {mult_b_high_p[PART_W-1]}}, mult_b_high_p};
+  wire signed [SUM_W-1:0] b_low = {{(SUM_W - PART_W) {mult_b_low_p[PART_W-1]}}, mult_b_low_p};
+  wire signed [SUM_W-1:0] a_high_shifted = a_high <<< LOW_W;
+  wire signed [SUM_W-1:0] b_high_shifted = b_high <<< LOW_W;
+
+  // A rotated sample is below 2 * 2^15 * 2047 < 2^27 in magnitude, so its
+  // sum is formed in ROT_W bits to keep the carry chain short.
+  localparam ROT_W = 28;
+  wire signed [ROT_W-1:0] rot_sum = a_high_shifted[ROT_W-1:0] + a_low[ROT_W-1:0] +
+                                    b_high_shifted[ROT_W-1:0] + b_low[ROT_W-1:0];
+  reg signed [ROT_W-1:0] rot_sum_reg;
+
+  always @(posedge clk) begin
+    if (stage_reg[4] || stage_reg[5]) begin
+      rot_sum_reg <= rot_sum;
+    end
+  end
+
+  // Rotation result rounded at 2^-11 for the table scale, saturated
+  localparam signed [ROT_W-1:0] SYM_MAX = (1 <<< (SYM_W - 1)) - 1;
+  localparam signed [ROT_W-1:0] SYM_MIN = -(1 <<< (SYM_W - 1));
+
   // Halves round away from zero, so a negated input gives a negated output
-  wire signed [SUM_W-1:0] rot_bias = (1 <<< (TRIG_W - 2)) - {{(SUM_W - 1) {1'b0}}, rot_value[SUM_W-1]};
-  wire signed [SUM_W-1:0] rot_scaled = (rot_value + rot_bias) >>> (TRIG_W - 1);
+  wire signed [ROT_W-1:0] rot_bias = (1 <<< (TRIG_W - 2)) - {{(ROT_W - 1) {1'b0}}, rot_sum_reg[ROT_W-1]};
+  wire signed [ROT_W-1:0] rot_scaled = (rot_sum_reg + rot_bias) >>> (TRIG_W - 1);
   wire signed [SYM_W-1:0] rot_sat = (rot_scaled > SYM_MAX) ? SYM_MAX[SYM_W-1:0] :
                                     (rot_scaled < SYM_MIN) ? SYM_MIN[SYM_W-1:0] :
                                     rot_scaled[SYM_W-1:0];
@@ -281,22 +330,29 @@ module mtk_dd_pll #(
   reg signed [SYM_W-1:0] y_im_reg;
 
   always @(posedge clk) begin
-    if (stage_reg[4]) begin
+    if (stage_reg[5]) begin
       y_re_reg <= rot_sat;
     end
-    if (stage_reg[5]) begin
+    if (stage_reg[6]) begin
       y_im_reg <= rot_sat;
     end
   end
 
   // ==========================================================================
-  // Stage 7: decision, phase error and loop update
+  // Stages 7 to 9: decision, phase error and loop update
   // ==========================================================================
-  wire decision = (y_re_reg > 0);
+  reg decision_reg;
+
+  always @(posedge clk) begin
+    if (stage_reg[6]) begin
+      decision_reg <= (y_re_reg > 0);
+    end
+  end
+
   wire [SYM_W-1:0] abs_re = y_re_reg[SYM_W-1] ? -y_re_reg : y_re_reg;
   wire [SYM_W-1:0] abs_im = y_im_reg[SYM_W-1] ? -y_im_reg : y_im_reg;
   wire signed [SYM_W:0] y_im_wide = {y_im_reg[SYM_W-1], y_im_reg};
-  wire signed [SYM_W:0] phase_error = decision ? y_im_wide : -y_im_wide;
+  wire signed [SYM_W:0] phase_error = decision_reg ? y_im_wide : -y_im_wide;
 
   // Proportional and integral terms in 2^-24 turn units
   wire signed [PHASE_W-1:0] error_wide = {
@@ -311,8 +367,6 @@ module mtk_dd_pll #(
   wire signed [ INTEG_W-1:0] integ_next = (integ_sum > INTEG_MAX) ? INTEG_MAX[INTEG_W-1:0] :
                                           (integ_sum < INTEG_MIN) ? INTEG_MIN[INTEG_W-1:0] :
                                           integ_sum[INTEG_W-1:0];
-  wire [PHASE_W-1:0] integ_next_wide = {{(PHASE_W - INTEG_W) {integ_next[INTEG_W-1]}}, integ_next};
-  wire [PHASE_W-1:0] phase_next = phase_reg + prop_term + integ_next_wide;
 
   // Gear of the amplitude and EVM averages, 2^-g with g = floor(log2(n + 1))
   reg [3:0] gear;
@@ -338,7 +392,15 @@ module mtk_dd_pll #(
   ) - $signed(
       {1'b0, amp_reg}
   );
-  wire signed [AMP_W:0] amp_sum = $signed({1'b0, amp_reg}) + (amp_step >>> gear);
+  reg signed [AMP_W:0] amp_shift_reg;
+
+  always @(posedge clk) begin
+    if (stage_reg[6]) begin
+      amp_shift_reg <= amp_step >>> gear;
+    end
+  end
+
+  wire signed [AMP_W:0] amp_sum = $signed({1'b0, amp_reg}) + amp_shift_reg;
   wire [AMP_W-1:0] amp_next = amp_sum[AMP_W-1:0];
 
   wire signed [SYM_W:0] metric_sample = $signed({1'b0, abs_re}) - $signed({1'b0, abs_im});
@@ -355,7 +417,9 @@ module mtk_dd_pll #(
   );
   assign evm_re = (amp_dev > 65535) ? 17'sd65535 : (amp_dev < -65535) ? -17'sd65535 :
                   amp_dev[MULT_W-1:0];
-  assign evm_im = {y_im_reg[SYM_W-1], y_im_reg};
+  // Im y is taken from the rounding, a cycle before it is registered, so
+  // that the squares are issued in stage 7.
+  assign evm_im = {rot_sat[SYM_W-1], rot_sat};
 
   // Soft decision
   localparam signed [SYM_W-1:0] SOFT_MAX = 127;
@@ -368,7 +432,7 @@ module mtk_dd_pll #(
 
   reg bit_reg;
   reg [`MTK_SOFT_W-1:0] soft_reg;
-  reg [PHASE_W-1:0] phase_next_reg;
+  reg signed [PHASE_W-1:0] prop_term_reg;
   reg signed [INTEG_W-1:0] integ_next_reg;
   reg [AMP_W-1:0] amp_next_reg;
   reg signed [METRIC_W-1:0] metric_next_reg;
@@ -378,15 +442,15 @@ module mtk_dd_pll #(
   always @(posedge clk) begin
     if (!rst_n) begin
       bit_reg <= 1'b0;
-    end else if (stage_reg[6]) begin
-      bit_reg <= decision;
+    end else if (stage_reg[7]) begin
+      bit_reg <= decision_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (stage_reg[6]) begin
+    if (stage_reg[7]) begin
       soft_reg        <= soft_next;
-      phase_next_reg  <= phase_next;
+      prop_term_reg   <= prop_term;
       integ_next_reg  <= integ_next;
       amp_next_reg    <= amp_next;
       metric_next_reg <= metric_next;
@@ -395,8 +459,19 @@ module mtk_dd_pll #(
     end
   end
 
+  wire [PHASE_W-1:0] integ_next_wide = {
+    {(PHASE_W - INTEG_W) {integ_next_reg[INTEG_W-1]}}, integ_next_reg
+  };
+  reg [PHASE_W-1:0] phase_next_reg;
+
+  always @(posedge clk) begin
+    if (stage_reg[8]) begin
+      phase_next_reg <= phase_reg + prop_term_reg + integ_next_wide;
+    end
+  end
+
   // ==========================================================================
-  // Stage 8: lock detector and slip tracker
+  // Stage 10: lock detector and slip tracker
   // ==========================================================================
   // Lock compares the metric with 1/2 (on) and 1/4 (off) of the amplitude
   wire signed [AMP_W+1:0] metric_scaled = $signed(
@@ -443,49 +518,94 @@ module mtk_dd_pll #(
     if (!rst_n) begin
       lock_next_reg <= 1'b0;
       slip_reg      <= 1'b0;
-    end else if (stage_reg[7]) begin
+    end else if (stage_reg[9]) begin
       lock_next_reg <= lock_next;
       slip_reg      <= slip_next;
     end
   end
 
   always @(posedge clk) begin
-    if (stage_reg[7]) begin
+    if (stage_reg[9]) begin
       slip_ref_next_reg <= slip_ref_next;
       freq_reg          <= freq_next;
     end
   end
 
   // ==========================================================================
-  // Stages 9 and 10: EVM sample, then its average
+  // Stages 9 to 12: EVM sample, then its average
   // ==========================================================================
-  wire [PROD_W-1:0] square_sum = mult_a_p + mult_b_p;
-  reg  [      31:0] square_reg;
+  // Wide sums are split at SPLIT_W. The low field is added with its carries
+  // in one stage and the high field in the next, to keep each carry chain
+  // short enough for the clock.
+  localparam SPLIT_W = 17;
+  localparam SQUARE_HIGH_W = SUM_W - SPLIT_W;
+
+  wire [SPLIT_W+1:0] square_low = {2'b00, a_high_shifted[SPLIT_W-1:0]} +
+                                  {2'b00, a_low[SPLIT_W-1:0]} +
+                                  {2'b00, b_high_shifted[SPLIT_W-1:0]} +
+                                  {2'b00, b_low[SPLIT_W-1:0]};
+  wire [SQUARE_HIGH_W-1:0] square_high = a_high_shifted[SUM_W-1:SPLIT_W] +
+                                         a_low[SUM_W-1:SPLIT_W] +
+                                         b_high_shifted[SUM_W-1:SPLIT_W] +
+                                         b_low[SUM_W-1:SPLIT_W];
+  reg [SPLIT_W+1:0] square_low_reg;
+  reg [SQUARE_HIGH_W-1:0] square_high_reg;
 
   always @(posedge clk) begin
     if (stage_reg[8]) begin
-      square_reg <= (|square_sum[PROD_W-1:32]) ? 32'hFFFF_FFFF : square_sum[31:0];
+      square_low_reg  <= square_low;
+      square_high_reg <= square_high;
     end
   end
 
-  wire signed [EVM_W:0] evm_step = $signed(
-      {1'b0, square_reg, {EVM_FRAC{1'b0}}}
-  ) - $signed(
-      {1'b0, evm_reg}
-  );
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [EVM_W:0] evm_sum = $signed({1'b0, evm_reg}) + (evm_step >>> gear_reg);
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [EVM_W-1:0] evm_next_reg;
+  // The squares are not negative, so the sum is saturated from its top bits
+  wire [SQUARE_HIGH_W-1:0] square_sum_high = square_high_reg + {
+    {(SQUARE_HIGH_W - 2) {1'b0}}, square_low_reg[SPLIT_W+:2]
+  };
+  wire [SUM_W-1:0] square_sum = {square_sum_high, square_low_reg[SPLIT_W-1:0]};
+  wire [31:0] square = (|square_sum[SUM_W-1:32]) ? 32'hFFFF_FFFF : square_sum[31:0];
+
+  // The average evm + ((square * 2^8 - evm) >>> g) is formed as
+  // evm - ceil(evm / 2^g) + square * 2^(8 - g), which is exact because g
+  // never exceeds the eight fraction bits. The negated ceiling is the
+  // complement of the floor, plus one when no set bit is shifted out.
+  wire [EVM_W-1:0] evm_below = evm_reg & ~({EVM_W{1'b1}} << gear_reg);
+  reg [EVM_W-1:0] evm_term_reg;
+  reg [EVM_W-1:0] square_term_reg;
+  reg evm_carry_reg;
 
   always @(posedge clk) begin
     if (stage_reg[9]) begin
-      evm_next_reg <= evm_sum[EVM_W-1:0];
+      evm_term_reg    <= ~(evm_reg >> gear_reg);
+      square_term_reg <= {{(EVM_W - 32) {1'b0}}, square} << (EVM_FRAC - gear_reg);
+      evm_carry_reg   <= ~|evm_below;
+    end
+  end
+
+  wire [SPLIT_W+1:0] evm_low = {2'b00, evm_reg[SPLIT_W-1:0]} + {2'b00, evm_term_reg[SPLIT_W-1:0]} +
+                               {2'b00, square_term_reg[SPLIT_W-1:0]} +
+                               {{(SPLIT_W + 1) {1'b0}}, evm_carry_reg};
+  reg [SPLIT_W+1:0] evm_low_reg;
+
+  always @(posedge clk) begin
+    if (stage_reg[10]) begin
+      evm_low_reg <= evm_low;
+    end
+  end
+
+  wire [EVM_W-SPLIT_W-1:0] evm_high = evm_reg[EVM_W-1:SPLIT_W] + evm_term_reg[EVM_W-1:SPLIT_W] +
+                                      square_term_reg[EVM_W-1:SPLIT_W] +
+                                      {{(EVM_W - SPLIT_W - 2) {1'b0}}, evm_low_reg[SPLIT_W+:2]};
+  reg [EVM_W-1:0] evm_next_reg;
+
+  always @(posedge clk) begin
+    if (stage_reg[11]) begin
+      evm_next_reg <= {evm_high, evm_low_reg[SPLIT_W-1:0]};
     end
   end
 
   // ==========================================================================
-  // Stage 11: logarithms of the amplitude and the EVM
+  // Stage 13: logarithms of the amplitude and the EVM
   // ==========================================================================
   localparam LOG_W = 12;
   localparam MANT_W = 6;
@@ -542,7 +662,7 @@ module mtk_dd_pll #(
   reg             evm_zero_reg;
 
   always @(posedge clk) begin
-    if (stage_reg[10]) begin
+    if (stage_reg[12]) begin
       amp_log_reg  <= {amp_msb, amp_frac};
       evm_log_reg  <= {evm_msb, evm_frac};
       amp_zero_reg <= ~|amp_int;
@@ -551,14 +671,22 @@ module mtk_dd_pll #(
   end
 
   // ==========================================================================
-  // Stage 12: SNR in 0.25 dB units
+  // Stages 14 and 15: SNR in 0.25 dB units
   // ==========================================================================
   wire signed [LOG_W+1:0] log_ratio = $signed(
       {1'b0, amp_log_reg, 1'b0}
   ) - $signed(
       {2'b00, evm_log_reg}
   );
-  wire signed [LOG_W+13:0] snr_product = log_ratio * $signed({1'b0, SNR_SCALE[11:0]});
+  reg signed [LOG_W+1:0] log_ratio_reg;
+
+  always @(posedge clk) begin
+    if (stage_reg[13]) begin
+      log_ratio_reg <= log_ratio;
+    end
+  end
+
+  wire signed [LOG_W+13:0] snr_product = log_ratio_reg * $signed({1'b0, SNR_SCALE[11:0]});
   wire signed [LOG_W+13:0] snr_scaled = (snr_product + (1 <<< (SNR_SCALE_SHIFT - 1))) >>> SNR_SCALE_SHIFT;
   wire [`MTK_SNR_W-1:0] snr_next = amp_zero_reg ? 8'd0 :
                                    evm_zero_reg ? 8'd255 :
@@ -568,7 +696,7 @@ module mtk_dd_pll #(
   reg [`MTK_SNR_W-1:0] snr_reg;
 
   always @(posedge clk) begin
-    if (stage_reg[11]) begin
+    if (stage_reg[14]) begin
       snr_reg <= snr_next;
     end
   end
@@ -587,7 +715,7 @@ module mtk_dd_pll #(
   assign row_wr_data[ROW_GEN_LSB+:`MTK_GEN_W]  = tag_reg[`MTK_TAG_GEN];
 
   // ==========================================================================
-  // Outputs, held from stage 12 until the next symbol
+  // Outputs, held from stage 15 until the next symbol
   // ==========================================================================
   assign m_valid                               = stage_reg[LATENCY-1];
   assign m_tag                                 = tag_reg;

@@ -34,6 +34,10 @@ module mtk_farrow (
   localparam T1_W = X_W + 6;
   localparam A_W = T1_W;
   localparam P_W = A_W + MU_W;
+  localparam LOW_W = 11;
+  localparam HIGH_W = A_W - LOW_W;
+  localparam HIGH_P_W = HIGH_W + MU_W;
+  localparam LOW_P_W = LOW_W + 1 + MU_W;
   localparam Y_W = `MTK_SYM_W;
 
   // round(2^14 / 6), mu / 6 in MU_FRAC fraction bits after a shift of 14
@@ -130,15 +134,13 @@ module mtk_farrow (
   end
 
   // ==========================================================================
-  // Multipliers, one per lane
+  // Multipliers, two per lane
   // ==========================================================================
   // Lane I also forms mu / 6 in its free issue cycle 4.
   reg [A_W-1:0] mult_i_a;
   reg [MU_W-1:0] mult_i_b;
   reg [A_W-1:0] mult_q_a;
   reg [MU_W-1:0] mult_q_b;
-  wire [P_W-1:0] mult_i_p;
-  wire [P_W-1:0] mult_q_p;
 
   reg signed [T2_W-1:0] t2_i_reg;
   reg signed [T2_W-1:0] t2_q_reg;
@@ -164,71 +166,125 @@ module mtk_farrow (
     end
   end
 
+  // Each product is split into two partial products on the A operand, and
+  // the consuming step adds both, because the full width misses the clock.
+  wire [HIGH_P_W-1:0] mult_i_high_p;
+  wire [ LOW_P_W-1:0] mult_i_low_p;
+  wire [HIGH_P_W-1:0] mult_q_high_p;
+  wire [ LOW_P_W-1:0] mult_q_low_p;
+
   mtk_mult #(
-      .A_W(A_W),
+      .A_W(HIGH_W),
       .B_W(MU_W)
-  ) u_mult_i (
+  ) u_mult_i_high (
       .clk(clk),
-      .a  (mult_i_a),
+      .a  (mult_i_a[A_W-1:LOW_W]),
       .b  (mult_i_b),
-      .p  (mult_i_p)
+      .p  (mult_i_high_p)
   );
 
   mtk_mult #(
-      .A_W(A_W),
+      .A_W(LOW_W + 1),
       .B_W(MU_W)
-  ) u_mult_q (
+  ) u_mult_i_low (
       .clk(clk),
-      .a  (mult_q_a),
+      .a  ({1'b0, mult_i_a[LOW_W-1:0]}),
+      .b  (mult_i_b),
+      .p  (mult_i_low_p)
+  );
+
+  mtk_mult #(
+      .A_W(HIGH_W),
+      .B_W(MU_W)
+  ) u_mult_q_high (
+      .clk(clk),
+      .a  (mult_q_a[A_W-1:LOW_W]),
       .b  (mult_q_b),
-      .p  (mult_q_p)
+      .p  (mult_q_high_p)
+  );
+
+  mtk_mult #(
+      .A_W(LOW_W + 1),
+      .B_W(MU_W)
+  ) u_mult_q_low (
+      .clk(clk),
+      .a  ({1'b0, mult_q_a[LOW_W-1:0]}),
+      .b  (mult_q_b),
+      .p  (mult_q_low_p)
   );
 
   // ==========================================================================
   // Horner steps
   // ==========================================================================
-  wire signed [P_W-1:0] product_i = mult_i_p;
-  wire signed [P_W-1:0] product_q = mult_q_p;
+  // The addend goes in above the fraction bits, so one three-input sum gives
+  // the step and its scaling. The final step adds half an LSB to round.
+  localparam SUM_W = P_W - MU_FRAC + 1;
+  localparam WIDE_W = P_W + 1;
+  localparam [MU_FRAC-1:0] ROUND_HALF = 1 << (MU_FRAC - 1);
+
+  // Each addend is loaded in the cycle before its step, so that the stage
+  // decode stays off the sum.
+  reg signed [WIDE_W-1:0] addend_i_reg;
+  reg signed [WIDE_W-1:0] addend_q_reg;
+
+  always @(posedge clk) begin
+    if (stage[4]) begin
+      addend_i_reg <= {
+        {(WIDE_W - T2_W - MU_FRAC) {d2x3_i_reg[T2_W-1]}}, d2x3_i_reg, {MU_FRAC{1'b0}}
+      };
+      addend_q_reg <= {
+        {(WIDE_W - T2_W - MU_FRAC) {d2x3_q_reg[T2_W-1]}}, d2x3_q_reg, {MU_FRAC{1'b0}}
+      };
+    end else if (stage[5]) begin
+      addend_i_reg <= {WIDE_W{1'b0}};
+      addend_q_reg <= {WIDE_W{1'b0}};
+    end else if (stage[7]) begin
+      addend_i_reg <= {{(WIDE_W - D1_W - MU_FRAC) {d1_i_reg[D1_W-1]}}, d1_i_reg, {MU_FRAC{1'b0}}};
+      addend_q_reg <= {{(WIDE_W - D1_W - MU_FRAC) {d1_q_reg[D1_W-1]}}, d1_q_reg, {MU_FRAC{1'b0}}};
+    end else if (stage[10]) begin
+      addend_i_reg <= {{(WIDE_W - X_W - MU_FRAC) {x1_i_reg[X_W-1]}}, x1_i_reg, ROUND_HALF};
+      addend_q_reg <= {{(WIDE_W - X_W - MU_FRAC) {x1_q_reg[X_W-1]}}, x1_q_reg, ROUND_HALF};
+    end
+  end
+
+  wire signed [WIDE_W-1:0] high_i = {
+    {(WIDE_W - HIGH_P_W) {mult_i_high_p[HIGH_P_W-1]}}, mult_i_high_p
+  };
+  wire signed [WIDE_W-1:0] high_q = {
+    {(WIDE_W - HIGH_P_W) {mult_q_high_p[HIGH_P_W-1]}}, mult_q_high_p
+  };
+  wire signed [WIDE_W-1:0] low_i = {{(WIDE_W - LOW_P_W) {mult_i_low_p[LOW_P_W-1]}}, mult_i_low_p};
+  wire signed [WIDE_W-1:0] low_q = {{(WIDE_W - LOW_P_W) {mult_q_low_p[LOW_P_W-1]}}, mult_q_low_p};
   // Each Horner result fits its narrower word by range, so the top bits go
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [P_W-1:0] scaled_i = product_i >>> MU_FRAC;
-  wire signed [P_W-1:0] scaled_q = product_q >>> MU_FRAC;
+  wire signed [WIDE_W-1:0] step_i = addend_i_reg + (high_i <<< LOW_W) + low_i;
+  wire signed [WIDE_W-1:0] step_q = addend_q_reg + (high_q <<< LOW_W) + low_q;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  reg signed [SUM_W-1:0] sum_i_reg;
+  reg signed [SUM_W-1:0] sum_q_reg;
 
   always @(posedge clk) begin
     if (stage[5]) begin
-      t2_i_reg <= d2x3_i_reg + scaled_i[T2_W-1:0];
-      t2_q_reg <= d2x3_q_reg + scaled_q[T2_W-1:0];
+      t2_i_reg <= step_i[MU_FRAC+:T2_W];
+      t2_q_reg <= step_q[MU_FRAC+:T2_W];
     end
     if (stage[6]) begin
-      mu_sixth_reg <= mult_i_p[SIXTH_SHIFT+MU_W-1:SIXTH_SHIFT];
+      mu_sixth_reg <= step_i[SIXTH_SHIFT+:MU_W];
     end
     if (stage[8]) begin
-      t1_i_reg <= {{(T1_W - D1_W) {d1_i_reg[D1_W-1]}}, d1_i_reg} + scaled_i[T1_W-1:0];
-      t1_q_reg <= {{(T1_W - D1_W) {d1_q_reg[D1_W-1]}}, d1_q_reg} + scaled_q[T1_W-1:0];
+      t1_i_reg <= step_i[MU_FRAC+:T1_W];
+      t1_q_reg <= step_q[MU_FRAC+:T1_W];
     end
-  end
-
-  // ==========================================================================
-  // Final step, rounding and saturation
-  // ==========================================================================
-  localparam SUM_W = P_W - MU_FRAC + 1;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [  P_W-1:0] rounded_i = (product_i + (1 << (MU_FRAC - 1))) >>> MU_FRAC;
-  wire signed [  P_W-1:0] rounded_q = (product_q + (1 << (MU_FRAC - 1))) >>> MU_FRAC;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  reg signed  [SUM_W-1:0] sum_i_reg;
-  reg signed  [SUM_W-1:0] sum_q_reg;
-
-  always @(posedge clk) begin
     if (stage[11]) begin
-      sum_i_reg <= {{(SUM_W - X_W) {x1_i_reg[X_W-1]}}, x1_i_reg} + rounded_i[SUM_W-1:0];
-      sum_q_reg <= {{(SUM_W - X_W) {x1_q_reg[X_W-1]}}, x1_q_reg} + rounded_q[SUM_W-1:0];
+      sum_i_reg <= step_i[MU_FRAC+:SUM_W];
+      sum_q_reg <= step_q[MU_FRAC+:SUM_W];
     end
   end
 
+  // ==========================================================================
+  // Saturation
+  // ==========================================================================
   function [Y_W-1:0] saturate;
     input signed [SUM_W-1:0] value;
     begin
