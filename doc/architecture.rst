@@ -47,6 +47,10 @@ carries CLR or REACQ, so that clears and reacquires reach the PLL and the
 synchronizer; without a strobe its symbol is zero. The frame synchronizer writes its events
 and frame records at most 16 clocks after its input.
 
+The carrier estimator (``mtk_freq_est``) sits beside the filter array on
+the decimator output, with the same latency of 18 clocks, and hands its
+estimate to the FLL and timing unit with the filter outputs of the same tag.
+
 2 Stream contract between units
 ===============================
 
@@ -208,6 +212,10 @@ GEN, and every entry for n below 3, reads as zero. An assertion checks that
 the entry for n - 3 is present whenever GEN matches and n is 3 or more. After
 a REACQ the derotator zeroes its frequency word and skips the errors of the
 next three 4-sps samples, which were computed before the reacquire.
+
+The carrier estimate of a burst reaches the derotator through the same
+history, as the entry of the sample that carries it, and the FLL writes zero
+entries while the estimate is formed.
 
 8 Frame records
 ===============

@@ -191,7 +191,9 @@ The FLL error of a 4-sps sample is 4 Im(A conj(B)) of a band-edge pair,
 scaled by ``FLL_SCALE``. The pair is the wide one in acquisition and the
 narrow one in tracking, except at 9.6 kbaud, where the narrow pair is used in
 both modes because the wide pair would reach into the adjacent channel. The
-correction is the error times ``FLL_GAIN_ACQ`` or ``FLL_GAIN_TRACK``.
+correction is the error times ``FLL_GAIN_ACQ`` or ``FLL_GAIN_TRACK``. While
+the carrier estimate of section 4.4 is formed the correction is zero, and
+the estimate takes the place of the correction of the sample that brings it.
 
 At the first beat (DPHASE 0) of 4-sps sample n the derotator adds the
 correction of sample n - 3 (architecture, section 7). The history row holds
@@ -205,6 +207,20 @@ conditions below holds.
 * The sample is one of the three after a REACQ or a clear.
 * a is outside 0 to 2, which a checker reports as an error when none of the
   conditions above holds.
+
+The fields of the 74-bit history row are listed below. The entries are 18
+bits wide, signed, in 1/16 of a frequency-word LSB, so that an entry can
+carry the carrier estimate. An FLL correction uses only 12 of them.
+
+=======  =======  ===============================================
+Field    Bits     Content
+=======  =======  ===============================================
+ERR0     17:0     Correction of the newest sample
+ERR1     35:18    Correction of the sample before it
+ERR2     53:36    Correction of the sample before that
+SIDX     69:54    SIDX of the newest sample
+GEN      73:70    GEN of the tag that wrote the row
+=======  =======  ===============================================
 
 4.3 CIC decimator
 -----------------
@@ -269,31 +285,68 @@ mean, so a window that reaches past the preamble is noisier but not biased.
 4.4.1 Window
 ~~~~~~~~~~~~
 
-A clear or a REACQ arms the channel: the sample that carries it starts from
-an empty row. The first 4-sps sample after arming with SQ set in its side
-band is position 0 of the window. Positions 0 to 7 (two symbols, for the
-AGC to settle) only fill the history, and positions 8 to 71 enter the sums.
-The angles are computed on the next three samples of the channel, and the
-estimate leaves with the third of them, at position 74.
-The squelch is not looked at again once the window has started. A sample
-with TRACK set in its tag ends the estimate without a result. A channel
-gives at most one estimate between two clears or REACQs. The states of a
-channel are listed below.
+A clear, a REACQ or a rising SQ arms the channel: the sample that carries
+it starts from an empty row. SQ rises on a sample with SQ set in its side
+band when the previous sample of the channel had SQ clear. The first 4-sps
+sample after arming with SQ set is position 0 of the window. Positions 0 to
+7 (two symbols, for the AGC to settle) only fill the history, and positions
+8 to 71 enter the sums. The angles are computed on the next three samples of
+the channel, and the window is judged with the third of them, at position
+74. The squelch is looked at again only for a rising SQ, which restarts the
+window. A sample with TRACK set in its tag ends the estimate without a
+result.
 
-=======  =============================================  ==========
-State    Meaning                                        Busy
-=======  =============================================  ==========
-WAIT     Armed, squelch not yet open                    1
-OPEN     Window positions 0 to 71                       1
-SOLVE    Positions 72 and 73, angles                    1
-FINISH   Position 74, the estimate leaves               0
-IDLE     Estimate given, or TRACK seen                  0
-=======  =============================================  ==========
+A window is coherent when
 
-The window assumes that the squelch opens with the burst. When the squelch
-is already open on noise as the channel is armed, as in the model runs of
-section 10, the window starts at once and can miss the preamble, and the
-estimate is then wrong until the next REACQ.
+    abs(S4) >= (7 / 16) P,   P = sum of abs(x(n))^2,
+
+over the same 64 samples as S4. The sums are also checked every 16 samples,
+at positions 24, 40 and 56, where the sums over the positions before must
+pass abs(S4) >= (5 / 16) P. When they fail, the window starts again with the
+checked sample as position 8, so that a window opened on noise moves on to
+the burst within 16 samples of its start. The estimate of a coherent window leaves with
+its sample at position 74. The channel then stays busy for 24 more samples
+(SETTLE), while the filters of section 5 still hold samples from before the
+correction, and gives no other estimate until it is armed again. A window that is not coherent gives no estimate,
+and the next sample of the channel starts a new window at position 8, with
+empty sums and the history as it stands, so windows follow each other until
+one is coherent or TRACK is seen. The states of a channel
+are listed below.
+
+=======  ================================================  ==========
+State    Meaning                                           Busy
+=======  ================================================  ==========
+WAIT     Armed, squelch not yet open                       1
+OPEN     Window positions 0 to 71                          1
+SOLVE    Positions 72 and 73, angles and coherence         1
+FINISH   Position 74, the estimate leaves when coherent    0 when
+                                                           coherent,
+                                                           else 1
+SETTLE   24 samples after the estimate                     1
+IDLE     Estimate given and settled, or TRACK seen         0
+=======  ================================================  ==========
+
+On the alternating preamble abs(S4) / P is about S / (S + N) for a
+signal-to-noise ratio S / N per 4-sps sample, and on noise alone it is about
+1/8 on average. The threshold was chosen from a floating-point computation of
+this section, with abs(S4) taken as in section 4.4.2. Its results are listed
+below, for windows that lie within the preamble and, for noise, for 2 million
+windows of white Gaussian noise.
+
+=========================  ================  ===================
+Input                      1st percentile    Windows coherent
+=========================  ================  ===================
+Preamble at 10 dB Eb/N0    0.645             100 %
+Preamble at 7 dB Eb/N0     0.426             98 to 99 %
+Preamble at 4 dB Eb/N0     0.20              43 to 46 %
+Noise only                 n/a               1.7 in 10^5
+=========================  ================  ===================
+
+A window that straddles the start of the burst is coherent when most of it
+lies on the preamble, and its estimate is then within 0.09 Rs in 99 % of
+bursts at 10 dB, a residual that the FLL removes. When the squelch is open on noise before a burst, the
+windows on the noise fail the test and the first coherent window falls on
+the preamble.
 
 4.4.2 Arithmetic
 ~~~~~~~~~~~~~~~~
@@ -310,7 +363,13 @@ pi 2^-19 and wraps at +-pi. The iterations run one per clock, 0 to 4 on the
 first sample after the window, 5 to 12 on the second and 13 to 15 on the
 third. In between, the three CORDIC states are held in the sum fields of the
 row. The row lives in the unit's own bank (freq), and four 16 x 16-bit
-multipliers are shared over the slot, 14 products in four issue cycles.
+multipliers are shared over the slot, 16 products in four issue cycles.
+
+The power P is the exact sum of xi^2 + xq^2. For the coherence test the
+magnitude of S4 is taken as max(abs Re, abs Im) + floor(min(abs Re, abs Im)
+/ 2), which reads up to 11.8 % high, and the window is coherent when 16 times
+that magnitude is at least 7 P. The test is made on the first sample after
+the window, and its result is kept in the row until the third.
 
 The angles a1, a4 and a8 of S1, S4 and S8 are combined in units of
 2^-20 Rs, 22 bits wide:
@@ -339,12 +398,14 @@ Term of S1                 33     Exact
 S1                         39     Exact over 64 terms at full scale
 Terms of S4 and S8         21     Exact
 S4 and S8                  27     Exact over 64 terms at full scale
+Power P                    26     Exact over 64 terms at full scale
 CORDIC x and y             18     Normalised to 16 bits, CORDIC gain 1.65
 CORDIC angle               20     pi 2^-19 units, wraps
 Offset u                   22     2^-20 Rs units, folded to 21 bits
 Estimate E                 21     1/16 frequency-word LSB
-Row of the freq bank       388    State, count, 8 samples of history,
-                                  y(n - 1), three sums
+Row of the freq bank       416    State, count, 8 samples of history,
+                                  y(n - 1), three sums, P, the SQ of the
+                                  previous sample, the coherence result
 =========================  =====  ============================================
 
 4.4.3 Accuracy and range
@@ -382,13 +443,11 @@ where the derotator limits it.
 4.4.4 Use by the FLL and the derotator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The unit ``mtk_freq_est`` takes one 4-sps sample of a channel per slot and
-answers 12 clocks after ``s_valid`` on every sample. Its input is the
-decimator output of the same tag as the filter outputs, which is the newest
-input of the filter array. The filter array can hand that sample on with
-its outputs to the FLL and timing unit, which then instantiates the
-estimator, or the estimator can sit beside the filter array with its
-outputs delayed to match. Its ports are listed below.
+The unit ``mtk_freq_est`` sits beside the filter array and takes the same
+decimator output, one 4-sps sample of a channel per slot. It answers 18
+clocks after ``s_valid`` on every sample, the latency of the filter array,
+so its outputs reach the FLL and timing unit with the filter outputs of the
+same tag. Its ports are listed below.
 
 ================  ======  =================================================
 Port              Width   Meaning
@@ -398,22 +457,24 @@ Port              Width   Meaning
 ``s_side``        26      Side band (SQ used)
 ``s_line_i``      10      Decimator output, I
 ``s_line_q``      10      Decimator output, Q
-``m_valid``       1       Result of the sample, 12 clocks after ``s_valid``
+``m_valid``       1       Result of the sample, 18 clocks after ``s_valid``
 ``m_est_valid``   1       The estimate leaves with this sample
 ``m_est_freq``    21      Estimate E, zero without ``m_est_valid``
-``m_est_busy``    1       The channel is armed and has no estimate yet
+``m_est_busy``    1       States WAIT to SOLVE, FINISH without an estimate,
+                          and SETTLE
+``m_est_settle``  1       State SETTLE
 ================  ======  =================================================
 
 The FLL and timing unit writes a correction of zero for every sample with
-``m_est_busy``, so the frequency word keeps its reset value while the
-window is open. For the sample n with ``m_est_valid`` it writes E,
-saturated to 18 bits, in place of the FLL correction, so the derotator adds
-it at the first beat of sample n + 3 through the history like any
-correction (section 4.2) and limits the word to ``FREQ_LIMIT``. The FLL
-then resumes from sample n + 1. The history entries must be widened from
-12 to 18 bits (``MTK_FLL_ERR_W``), which makes the row 74 bits. An 18-bit
-field for the estimate with a 2-bit position among ERR0 to ERR2 would serve
-as well, at 76 bits.
+``m_est_busy``, so the frequency word keeps its value while the window is
+open and while the estimate settles. For the sample n with ``m_est_valid``
+it writes E, saturated to 18 bits, in place of the FLL correction, so the
+derotator adds it at the first beat of sample n + 3 through the history like
+any correction (section 4.2) and limits the word to ``FREQ_LIMIT``. The FLL
+resumes after SETTLE, once the filters hold only corrected samples. The
+symbols of the samples with ``m_est_settle`` leave the FLL and timing unit
+as zero (section 6.4), because the filters then mix samples from before and
+after the correction.
 
 5 Filters
 =========
@@ -526,6 +587,9 @@ samples, so the pull-in on the preamble overshoots before it settles
 
 The history row of the channel is written with ERR0 = c, ERR1 and ERR2 the
 corrections of the two samples before it, and the SIDX and GEN of the tag.
+For a sample with ``s_est_busy`` ERR0 is zero, and for a sample with
+``s_est_valid`` it is the carrier estimate saturated to 18 bits (section
+4.4.4).
 The write is issued 9 clocks after ``s_valid``, or one clock later when the
 derotator reads the same row in that clock. After a clear or a REACQ the
 earlier corrections read as zero.
@@ -628,6 +692,9 @@ A sample whose tag has CLR or REACQ reads its row with wrap cleared and
 never strobes, but it always produces an output, with its own tag and side
 band and a symbol of zero, so that the units downstream see the clear or
 reacquire.
+A symbol strobed on a sample with ``s_est_settle`` leaves as zero, with its
+tag and side band, so that the decision PLL does not follow the mix of
+samples from before and after the carrier estimate of section 4.4.
 
 6.5 Reset values and state
 --------------------------

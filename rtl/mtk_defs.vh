@@ -77,13 +77,16 @@
 // ----------------------------------------------------------------------------
 // FLL correction history, one row per channel, 1/16 frequency LSB units
 // ----------------------------------------------------------------------------
-`define MTK_FLL_ERR_W       12
-`define MTK_FLLH_ERR0       11:0
-`define MTK_FLLH_ERR1       23:12
-`define MTK_FLLH_ERR2       35:24
-`define MTK_FLLH_SIDX       51:36
-`define MTK_FLLH_GEN        55:52
-`define MTK_FLLH_W          56
+`define MTK_FLL_ERR_W       18
+`define MTK_FLLH_ERR0       17:0
+`define MTK_FLLH_ERR1       35:18
+`define MTK_FLLH_ERR2       53:36
+`define MTK_FLLH_SIDX       69:54
+`define MTK_FLLH_GEN        73:70
+`define MTK_FLLH_W          74
+
+// Carrier estimate, 1/16 frequency LSB units
+`define MTK_EST_W           21
 
 // ----------------------------------------------------------------------------
 // Channel events

@@ -21,6 +21,10 @@ module mtk_fll_timing #(
     input  wire [`MTK_FILT_W-1:0] s_wide_a_q,
     input  wire [`MTK_FILT_W-1:0] s_wide_b_i,
     input  wire [`MTK_FILT_W-1:0] s_wide_b_q,
+    input  wire                   s_est_valid,
+    input  wire [ `MTK_EST_W-1:0] s_est_freq,
+    input  wire                   s_est_busy,
+    input  wire                   s_est_settle,
     input  wire                   fll_rd_en,
     input  wire [  `MTK_CH_W-1:0] fll_rd_channel,
     output wire [`MTK_FLLH_W-1:0] fll_rd_data,
@@ -37,6 +41,7 @@ module mtk_fll_timing #(
   localparam CH_W = `MTK_CH_W;
   localparam X_W = `MTK_FILT_W;
   localparam FLL_W = `MTK_FLL_ERR_W;
+  localparam EST_W = `MTK_EST_W;
   localparam PHASE_W = 24;
   localparam INT_W = 24;
   localparam POWER_W = 24;
@@ -85,9 +90,19 @@ module mtk_fll_timing #(
   reg [X_W-1:0] fll_b_i_reg;
   reg [X_W-1:0] fll_b_q_reg;
   reg fll_narrow_reg;
+  reg est_valid_reg;
+  reg est_busy_reg;
+  reg est_settle_reg;
+  reg [FLL_W-1:0] est_freq_reg;
 
   // Narrow pair in tracking, and always at 9.6 kbaud
   wire use_narrow = s_tag[`MTK_TAG_TRACK] || (s_tag[`MTK_TAG_RATE] == `MTK_RATE_9K6);
+
+  // Estimate saturated to the history entry
+  wire est_high = !s_est_freq[EST_W-1] && (s_est_freq[EST_W-2:FLL_W-1] != {(EST_W - FLL_W) {1'b0}});
+  wire est_low = s_est_freq[EST_W-1] && (s_est_freq[EST_W-2:FLL_W-1] != {(EST_W - FLL_W) {1'b1}});
+  wire [FLL_W-1:0] est_saturated = est_high ? {1'b0, {(FLL_W - 1) {1'b1}}} :
+                                   est_low ? {1'b1, {(FLL_W - 1) {1'b0}}} : s_est_freq[FLL_W-1:0];
 
   always @(posedge clk) begin
     if (s_valid) begin
@@ -104,6 +119,10 @@ module mtk_fll_timing #(
       fll_b_i_reg    <= use_narrow ? s_narrow_b_i : s_wide_b_i;
       fll_b_q_reg    <= use_narrow ? s_narrow_b_q : s_wide_b_q;
       fll_narrow_reg <= use_narrow;
+      est_valid_reg  <= s_est_valid;
+      est_busy_reg   <= s_est_busy;
+      est_settle_reg <= s_est_settle;
+      est_freq_reg   <= est_saturated;
     end
   end
 
@@ -205,6 +224,14 @@ module mtk_fll_timing #(
   );
 
   // ==========================================================================
+  // Correction of the sample
+  // ==========================================================================
+  // The FLL is held while the carrier estimate is formed, and the estimate
+  // replaces the FLL correction of the sample that brings it.
+  wire [FLL_W-1:0] correction = est_valid_reg ? est_freq_reg :
+                                est_busy_reg ? {FLL_W{1'b0}} : fll_correction;
+
+  // ==========================================================================
   // Interpolator
   // ==========================================================================
   wire [`MTK_SYM_W-1:0] symbol_i;
@@ -231,7 +258,7 @@ module mtk_fll_timing #(
   // ==========================================================================
   assign bank_wr_data = {
     fll_prev0,
-    fll_correction,
+    correction,
     hist1_q,
     hist1_i,
     hist0_q,
@@ -270,7 +297,7 @@ module mtk_fll_timing #(
     if (stage[HIST_STAGE]) begin
       hist_addr_reg <= channel;
       hist_data_reg <= {
-        tag_reg[`MTK_TAG_GEN], tag_reg[`MTK_TAG_SIDX], fll_prev1, fll_prev0, fll_correction
+        tag_reg[`MTK_TAG_GEN], tag_reg[`MTK_TAG_SIDX], fll_prev1, fll_prev0, correction
       };
     end
   end
@@ -294,6 +321,8 @@ module mtk_fll_timing #(
   // ==========================================================================
   // A clear or reacquire always leaves, with a zero symbol when no strobe
   // falls on it, so that the units downstream restart with the channel.
+  // Symbols leave as zero while the carrier estimate settles, because the
+  // filters still mix samples from before and after the correction.
   reg m_valid_reg;
   reg symbol_strobe_reg;
 
@@ -303,7 +332,7 @@ module mtk_fll_timing #(
       symbol_strobe_reg <= 1'b0;
     end else begin
       m_valid_reg       <= stage[LAST_STAGE-1] && (strobe || clear || reacquire);
-      symbol_strobe_reg <= stage[LAST_STAGE-1] && strobe;
+      symbol_strobe_reg <= stage[LAST_STAGE-1] && strobe && !est_settle_reg;
     end
   end
 

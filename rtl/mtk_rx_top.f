@@ -17,6 +17,8 @@ rtl/mtk_filter_array.v
 rtl/mtk_timing_sincos.v
 rtl/mtk_timing_loop.v
 rtl/mtk_farrow.v
+rtl/mtk_freq_cordic.v
+rtl/mtk_freq_est.v
 rtl/mtk_fll_timing.v
 rtl/mtk_pll_log_table.v
 rtl/mtk_dd_pll.v

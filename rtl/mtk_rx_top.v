@@ -266,6 +266,35 @@ module mtk_rx_top #(
   );
 
   // ==========================================================================
+  // Carrier estimate
+  // ==========================================================================
+  // The filter array's m_valid strobes the same samples as est_result_valid
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                             est_result_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                             est_valid;
+  wire [`MTK_EST_W-1:0]            est_freq;
+  wire                             est_busy;
+  wire                             est_settle;
+
+  mtk_freq_est #(
+      .NUM_CHANNELS(N)
+  ) u_freq_est (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_valid    (dec_valid),
+      .s_tag      (dec_tag),
+      .s_side     (dec_side),
+      .s_line_i   (dec_i),
+      .s_line_q   (dec_q),
+      .m_valid    (est_result_valid),
+      .m_est_valid(est_valid),
+      .m_est_freq (est_freq),
+      .m_est_busy (est_busy),
+      .m_est_settle(est_settle)
+  );
+
+  // ==========================================================================
   // FLL, timing recovery and Farrow interpolator
   // ==========================================================================
   wire                             sym_valid;
@@ -292,6 +321,10 @@ module mtk_rx_top #(
       .s_wide_a_q     (flt_wide_a_q),
       .s_wide_b_i     (flt_wide_b_i),
       .s_wide_b_q     (flt_wide_b_q),
+      .s_est_valid    (est_valid),
+      .s_est_freq     (est_freq),
+      .s_est_busy     (est_busy),
+      .s_est_settle   (est_settle),
       .fll_rd_en      (fll_rd_en),
       .fll_rd_channel (fll_rd_channel),
       .fll_rd_data    (fll_rd_data),

@@ -43,6 +43,7 @@ module mtk_timing_loop #(
   localparam SUM_W = PROD_W + 2;
   localparam FLL_E_W = PROD_W + 1;
   localparam FLL_W = `MTK_FLL_ERR_W;
+  localparam FLL_SAT_W = 12;
   localparam NORM_W = 16;
   localparam TRIG_W = 12;
   localparam ERR_W = 16;
@@ -179,6 +180,8 @@ module mtk_timing_loop #(
   // ==========================================================================
   // FLL correction
   // ==========================================================================
+  // The correction saturates to 12 bits. The history entries are wider only
+  // to carry the carrier estimate.
   // The factor 4 of the error is folded into the shift, and so is the
   // decimation, which keeps the loop bandwidth in symbols the same at
   // every rate.
@@ -213,12 +216,14 @@ module mtk_timing_loop #(
       fll_error_reg <= {product0[PROD_W-1], product0} - {product1[PROD_W-1], product1};
     end
     if (stage[7]) begin
-      if (fll_scaled > $signed({{(FLL_E_W - FLL_W + 1) {1'b0}}, {(FLL_W - 1) {1'b1}}})) begin
-        fll_correction_reg <= {1'b0, {(FLL_W - 1) {1'b1}}};
-      end else if (fll_scaled < $signed(
-              {{(FLL_E_W - FLL_W + 1) {1'b1}}, {(FLL_W - 1) {1'b0}}}
+      if (fll_scaled > $signed(
+              {{(FLL_E_W - FLL_SAT_W + 1) {1'b0}}, {(FLL_SAT_W - 1) {1'b1}}}
           )) begin
-        fll_correction_reg <= {1'b1, {(FLL_W - 1) {1'b0}}};
+        fll_correction_reg <= {{(FLL_W - FLL_SAT_W + 1) {1'b0}}, {(FLL_SAT_W - 1) {1'b1}}};
+      end else if (fll_scaled < $signed(
+              {{(FLL_E_W - FLL_SAT_W + 1) {1'b1}}, {(FLL_SAT_W - 1) {1'b0}}}
+          )) begin
+        fll_correction_reg <= {{(FLL_W - FLL_SAT_W + 1) {1'b1}}, {(FLL_SAT_W - 1) {1'b0}}};
       end else begin
         fll_correction_reg <= fll_scaled[FLL_W-1:0];
       end

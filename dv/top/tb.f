@@ -22,3 +22,4 @@ dv/checkers/mtk_frame_sync_checker.sv
 dv/checkers/mtk_input_sched_checker.sv
 dv/checkers/mtk_regs_checker.sv
 dv/checkers/mtk_sram_bank_checker.sv
+dv/checkers/mtk_freq_est_checker.sv

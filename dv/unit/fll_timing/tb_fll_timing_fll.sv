@@ -24,6 +24,7 @@ module tb_fll_timing_fll #(
   integer collide_pct;
   integer clear_pct;
   integer reset_every;
+  integer est_pct;
   integer resets = 0;
   reg     force_clear  [NUM_CHANNELS];
 
@@ -41,6 +42,9 @@ module tb_fll_timing_fll #(
   reg  [`MTK_FILT_W-1:0] s_a_q = '0;
   reg  [`MTK_FILT_W-1:0] s_b_i = '0;
   reg  [`MTK_FILT_W-1:0] s_b_q = '0;
+  reg                    s_est_valid = 1'b0;
+  reg  [ `MTK_EST_W-1:0] s_est_freq = '0;
+  reg                    s_est_busy = 1'b0;
   reg                    fll_rd_en = 1'b0;
   reg  [  `MTK_CH_W-1:0] fll_rd_channel = '0;
   wire [`MTK_FLLH_W-1:0] fll_rd_data;
@@ -73,6 +77,10 @@ module tb_fll_timing_fll #(
       .s_wide_a_q    (drive_narrow ? s_b_q : s_a_q),
       .s_wide_b_i    (drive_narrow ? s_a_i : s_b_i),
       .s_wide_b_q    (drive_narrow ? s_a_q : s_b_q),
+      .s_est_valid   (s_est_valid),
+      .s_est_freq    (s_est_freq),
+      .s_est_busy    (s_est_busy),
+      .s_est_settle  (1'b0),
       .fll_rd_en     (fll_rd_en),
       .fll_rd_channel(fll_rd_channel),
       .fll_rd_data   (fll_rd_data),
@@ -120,6 +128,15 @@ module tb_fll_timing_fll #(
     return scaled[FLL_W-1:0];
   endfunction
 
+  // The carrier estimate replaces the correction, saturated to the entry
+  function automatic [FLL_W-1:0] estimate_entry(input [`MTK_EST_W-1:0] freq);
+    integer value;
+    value = $signed(freq);
+    if (value > (1 << (FLL_W - 1)) - 1) value = (1 << (FLL_W - 1)) - 1;
+    if (value < -(1 << (FLL_W - 1))) value = -(1 << (FLL_W - 1));
+    return value[FLL_W-1:0];
+  endfunction
+
   // A read whose row is not being rewritten must return the shadow row
   reg                     read_pending = 1'b0;
   reg     [`MTK_CH_W-1:0] read_channel;
@@ -163,6 +180,9 @@ module tb_fll_timing_fll #(
     integer                   reset_k;
     reg                       reset_now;
     integer                   other;
+    integer                   est_draw;
+    reg                       est_here;
+    reg     [ `MTK_EST_W-1:0] est_freq;
     reg     [ `MTK_TAG_W-1:0] tag;
     reg     [      FLL_W-1:0] value;
     reg     [`MTK_FLLH_W-1:0] old_row;
@@ -175,6 +195,7 @@ module tb_fll_timing_fll #(
     if (!$value$plusargs("collide_pct=%d", collide_pct)) collide_pct = 20;
     if (!$value$plusargs("clear_pct=%d", clear_pct)) clear_pct = 2;
     if (!$value$plusargs("reset_every=%d", reset_every)) reset_every = 0;
+    if (!$value$plusargs("est_pct=%d", est_pct)) est_pct = 0;
     $readmemh("dv/tests/cases/fll_timing/fll_vectors.hex", vectors);
     if ($isunknown(vectors[CASES*SAMPLES-1])) $fatal(1, "FLL vectors not read");
     file = $fopen("dv/tests/cases/fll_timing/fll_expected.txt", "r");
@@ -232,8 +253,23 @@ module tb_fll_timing_fll #(
           s_valid <= 1'b1;
           busy_until[ch] = cycle + 13;
 
+          // Estimates and busy samples of the carrier estimator, with a
+          // quarter of the estimates beyond the 18-bit entry
+          est_draw = $urandom % 100;
+          est_freq = '0;
+          if (est_draw < est_pct / 2) begin
+            est_freq = ($urandom % 4 == 0) ? $urandom :
+                $signed($urandom % (1 << FLL_W)) - (1 << (FLL_W - 1));
+          end
+          s_est_valid <= (est_draw < est_pct / 2);
+          s_est_busy  <= (est_draw >= est_pct / 2) && (est_draw < est_pct);
+          s_est_freq  <= est_freq;
+          est_here = (est_draw < est_pct);
+
           // Expected row
           value = correction(vectors[c*SAMPLES+n], shift);
+          if (est_draw < est_pct / 2) value = estimate_entry(est_freq);
+          else if (est_here) value = '0;
           old_row = shadow[ch];
           if (tag[`MTK_TAG_CLR]) old_row = '0;
           shadow[ch] <= {
@@ -248,6 +284,9 @@ module tb_fll_timing_fll #(
 
           @(posedge clk);
           s_valid <= 1'b0;
+          s_est_valid <= 1'b0;
+          s_est_busy <= 1'b0;
+          s_est_freq <= '0;
           collide_at = 7 + $urandom % 3;
 
           // Reads: random channels, and at times the row being written on
@@ -271,7 +310,7 @@ module tb_fll_timing_fll #(
               end
               break;
             end
-            capture <= (k == 12);
+            capture <= (k == 12) && !est_here;
             if (k == 12 || (k == collide_at && ($urandom % 100) < collide_pct)) begin
               fll_rd_en <= 1'b1;
               fll_rd_channel <= ch;
@@ -301,8 +340,9 @@ module tb_fll_timing_fll #(
     fll_rd_en <= 1'b0;
     repeat (4) @(posedge clk);
 
-    // Sign and rough linearity against the carrier offset
-    for (pass = 0; pass < 2; pass = pass + 1) begin
+    // Sign and rough linearity against the carrier offset, on runs without
+    // estimates, which leave too few corrections per case
+    for (pass = 0; pass < (est_pct == 0 ? 2 : 0); pass = pass + 1) begin
       for (k = 0; k < 2; k = k + 1) begin
         ratio_avg = 0.0;
         n = 0;
