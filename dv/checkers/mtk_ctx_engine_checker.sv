@@ -185,9 +185,8 @@ module mtk_ctx_engine_checker #(
   genvar c;
   generate
     for (c = 0; c < N; c = c + 1) begin : g_frame
-      wire own_commit = commit && (commit_index == c);
-      wire own_event = event_accept && (event_index == c);
-      wire own_clear = clear_set_valid && (clear_set_index == c);
+      // The causes are written out in full in each property because a
+      // generate-local wire inside $past is sampled late by Verilator.
 
       a_gen_frame :
       assert property (@(posedge clk) disable iff (!rst_n) $past(
@@ -195,7 +194,7 @@ module mtk_ctx_engine_checker #(
       ) && gen[c*`MTK_GEN_W+:`MTK_GEN_W] != $past(
           gen[c*`MTK_GEN_W+:`MTK_GEN_W]
       ) |-> $past(
-          own_commit
+          commit && (commit_index == c)
       ))
       else $error("mtk_ctx_engine: GEN of channel %0d changed by another channel at %0t", c, $time);
 
@@ -205,7 +204,7 @@ module mtk_ctx_engine_checker #(
       ) && code[c*`MTK_EV_W+:`MTK_EV_W] != $past(
           code[c*`MTK_EV_W+:`MTK_EV_W]
       ) |-> $past(
-          own_commit || own_event
+          (commit && (commit_index == c)) || (event_accept && (event_index == c))
       ))
       else
         $error("mtk_ctx_engine: event of channel %0d changed by another channel at %0t", c, $time);
@@ -216,7 +215,7 @@ module mtk_ctx_engine_checker #(
       ) && pend_discard[c] != $past(
           pend_discard[c]
       ) |-> $past(
-          own_commit || own_clear
+          (commit && (commit_index == c)) || (clear_set_valid && (clear_set_index == c))
       ))
       else
         $error(
@@ -231,7 +230,7 @@ module mtk_ctx_engine_checker #(
       ) || pend_init[c] != $past(
           pend_init[c]
       )) |-> $past(
-          own_commit || (!act_enable[c] && cfg_enable[c])
+          (commit && (commit_index == c)) || (!act_enable[c] && cfg_enable[c])
       ))
       else
         $error("mtk_ctx_engine: enable of channel %0d changed by another channel at %0t", c, $time);

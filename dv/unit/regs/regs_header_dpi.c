@@ -6,6 +6,12 @@
 
 #include "../../../include/mtk_rx_regs.h"
 
+/* Verilator compiles this file as C++, so the DPI functions are kept at C
+   linkage. */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 /* Access kinds, as in tb_regs.sv */
 enum { ACC_RO = 0, ACC_RW = 1, ACC_W1C = 2, ACC_WO = 3, ACC_RW1C = 4 };
 
@@ -171,3 +177,7 @@ int mtk_hdr_reg_index(const char *name) {
   }
   return -1;
 }
+
+#ifdef __cplusplus
+}
+#endif

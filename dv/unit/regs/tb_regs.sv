@@ -30,7 +30,7 @@ module tb_regs #(
   );
   import "DPI-C" function int unsigned mtk_hdr_ch_addr(
     input int channel,
-    input int unsigned register
+    input int unsigned offset
   );
   import "DPI-C" function int unsigned mtk_hdr_pend_addr(
     input int source,
