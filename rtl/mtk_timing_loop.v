@@ -295,12 +295,19 @@ module mtk_timing_loop #(
   wire [POWER_W-1:0] power_up = power_sample - power;
   wire [POWER_W-1:0] power_down = power - power_sample;
 
+  // The step is registered before the add, which keeps the clamp, the
+  // compare and the subtract out of the add's cycle.
+  reg power_rise_reg;
+  reg [POWER_W-1:0] power_step_reg;
   reg [POWER_W-1:0] power_next_reg;
 
   always @(posedge clk) begin
     if (stage[6]) begin
-      power_next_reg <= power_rise ? power + (power_up >> POWER_ATTACK) :
-          power - (power_down >> POWER_DECAY);
+      power_rise_reg <= power_rise;
+      power_step_reg <= power_rise ? (power_up >> POWER_ATTACK) : (power_down >> POWER_DECAY);
+    end
+    if (stage[7]) begin
+      power_next_reg <= power_rise_reg ? power + power_step_reg : power - power_step_reg;
     end
   end
 
