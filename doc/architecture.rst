@@ -154,6 +154,30 @@ sync        ``mtk_frame_sync``            State, bit history, counters,
                                           length, CRC, partial byte
 ==========  ============================  ================================
 
+The row widths as built are listed below, per channel, for
+``NUM_CHANNELS`` = 128. They were read from the elaborated design.
+
+==========================  ============  ==================================
+Bank                        Bits          Storage at 128 channels
+==========================  ============  ==================================
+entry (context engine)      51            SRAM macro
+event targets               32            Flip-flops (4,096 bits)
+agc                         62            SRAM macro
+nco                         40            SRAM macro
+decim                       129           SRAM macros
+line                        640           Five 256 x 64 macros (two rows)
+timing                      205           SRAM macros
+fll history                 74            Two-port SRAM macros
+freq_est                    416           SRAM macros
+pll                         160           SRAM macros
+sync                        95            SRAM macros
+Total                       1,904
+==========================  ============  ==================================
+
+The total is above the requirement's figure of about 1.2 kbit per channel.
+The carrier estimator's row (416 bits) and the wider timing and PLL rows
+account for the difference.
+
 5 Channel events
 ================
 

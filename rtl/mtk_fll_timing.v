@@ -47,7 +47,7 @@ module mtk_fll_timing #(
   localparam POWER_W = 24;
   localparam LAST_STAGE = 16;
   localparam WRITE_STAGE = 14;
-  localparam HIST_STAGE = 8;
+  localparam HIST_STAGE = 9;
 
   localparam PHASE_LSB = 0;
   localparam WRAP_BIT = PHASE_LSB + PHASE_W;

@@ -209,13 +209,19 @@ module mtk_timing_loop #(
   wire signed [FLL_E_W-1:0] fll_half = $signed(
       {{(FLL_E_W - 1) {1'b0}}, 1'b1} << (fll_shift_reg - 5'd1)
   );
-  wire signed [FLL_E_W-1:0] fll_scaled = (fll_error_reg + fll_half) >>> fll_shift_reg;
+  reg signed [FLL_E_W-1:0] fll_rounded_reg;
+  wire signed [FLL_E_W-1:0] fll_scaled = fll_rounded_reg >>> fll_shift_reg;
 
   always @(posedge clk) begin
     if (stage[6]) begin
       fll_error_reg <= {product0[PROD_W-1], product0} - {product1[PROD_W-1], product1};
     end
+    // The rounding add gets its own cycle ahead of the shift and the
+    // saturation, which together missed the clock.
     if (stage[7]) begin
+      fll_rounded_reg <= fll_error_reg + fll_half;
+    end
+    if (stage[8]) begin
       if (fll_scaled > $signed(
               {{(FLL_E_W - FLL_SAT_W + 1) {1'b0}}, {(FLL_SAT_W - 1) {1'b1}}}
           )) begin
