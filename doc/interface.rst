@@ -430,7 +430,8 @@ stays pending.
 A channel is busy from the first symbol at which its squelch is open or a
 run of alternating decisions is seen, until its frame ends, is aborted, or no
 sync word has been found within 128 symbols of the burst start (the search
-timeout). A frame in progress is aborted when lock or squelch is lost for 16
+timeout). Every alternating decision restarts the search timeout, so it
+cannot expire inside a preamble. A frame in progress is aborted when lock or squelch is lost for 16
 consecutive symbols.
 
 10 Concurrent requests
