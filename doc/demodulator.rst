@@ -2,9 +2,9 @@
 .. demodulator.rst : demodulation algorithm of Mintaka-RX
 .. ===========================================================================
 
-================================
+=================================
 Mintaka-RX demodulation algorithm
-================================
+=================================
 
 1 Signal path
 =============

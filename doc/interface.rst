@@ -242,7 +242,7 @@ Dropped, CRC        CRC bad and ``CFG.CRC_DROP`` = 1                ``CRC_CNT``,
 Dropped, overrun    Both pages of the channel occupied at sync      ``OVR_CNT``,
                                                                     ``FRAMES_LOST``
 Aborted             Length over 64, lock or squelch lost in the     ``ABT_CNT``,
-                    frame for 16 symbols, cycle slip, clear        ``FRAMES_LOST``
+                    frame for 16 symbols, cycle slip, clear         ``FRAMES_LOST``
                     command, or a reset of the channel's
                     configuration
 ==================  ==============================================  ================
