@@ -4,54 +4,24 @@
 // BIST and delay pins are not modeled
 /* verilator lint_off UNUSEDSIGNAL */
 module RM_IHPSG13_1P_2048x64_c2_bm_bist (
-    A_CLK,
-    A_MEN,
-    A_WEN,
-    A_REN,
-    A_ADDR,
-    A_DIN,
-    A_DLY,
-    A_DOUT,
-    A_BM,
-    A_BIST_CLK,
-    A_BIST_EN,
-    A_BIST_MEN,
-    A_BIST_WEN,
-    A_BIST_REN,
-    A_BIST_ADDR,
-    A_BIST_DIN,
-    A_BIST_BM
+    input  wire        A_CLK, A_MEN, A_WEN, A_REN,
+    input  wire [10:0] A_ADDR,
+    input  wire [63:0] A_DIN,
+    input  wire        A_DLY,
+    output wire [63:0] A_DOUT,
+    input  wire [63:0] A_BM,
+    input  wire        A_BIST_CLK, A_BIST_EN, A_BIST_MEN, A_BIST_WEN, A_BIST_REN,
+    input  wire [10:0] A_BIST_ADDR,
+    input  wire [63:0] A_BIST_DIN, A_BIST_BM
 );
-  input A_CLK;
-  input A_MEN;
-  input A_WEN;
-  input A_REN;
-  input [10:0] A_ADDR;
-  input [63:0] A_DIN;
-  input A_DLY;
-  output [63:0] A_DOUT;
-  input [63:0] A_BM;
-  input A_BIST_CLK;
-  input A_BIST_EN;
-  input A_BIST_MEN;
-  input A_BIST_WEN;
-  input A_BIST_REN;
-  input [10:0] A_BIST_ADDR;
-  input [63:0] A_BIST_DIN;
-  input [63:0] A_BIST_BM;
 
-  reg [63:0] memory[0:2047];
-  reg [63:0] dout_reg;
-
-  always @(posedge A_CLK) begin
-    if (A_MEN && A_WEN) begin
-      memory[A_ADDR] <= (memory[A_ADDR] & ~A_BM) | (A_DIN & A_BM);
-      if (A_REN) dout_reg <= (memory[A_ADDR] & ~A_BM) | (A_DIN & A_BM);
-    end else if (A_MEN && A_REN) begin
-      dout_reg <= memory[A_ADDR];
-    end
-  end
-
-  assign A_DOUT = dout_reg;
+  mtk_sram_model_1p #(
+      .DEPTH (2048),
+      .WIDTH (64),
+      .ADDR_W(11)
+  ) u_model (
+      .A_CLK(A_CLK), .A_MEN(A_MEN), .A_WEN(A_WEN), .A_REN(A_REN),
+      .A_ADDR(A_ADDR), .A_DIN(A_DIN), .A_BM(A_BM), .A_DOUT(A_DOUT)
+  );
 
 endmodule

@@ -1,3 +1,5 @@
+dv/models/mtk_sram_model_1p.v
+dv/models/mtk_sram_model_2p.v
 dv/models/RM_IHPSG13_1P_1024x16_c2_bm_bist.v
 dv/models/RM_IHPSG13_1P_1024x32_c2_bm_bist.v
 dv/models/RM_IHPSG13_1P_1024x64_c2_bm_bist.v
