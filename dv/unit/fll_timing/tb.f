@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+dv/unit/fll_timing
 -f dv/models/models.f
 rtl/mtk_sram_1p.v
 rtl/mtk_sram_2p.v
