@@ -175,13 +175,13 @@ Word     Bits      Field       Meaning
                                sync found and the CRC
 0        [21:20]   RATE        Symbol rate, coded as ``CFG.RATE``
 0        others    0
-1        [15:0]    FREQ        Residual carrier offset, signed, in units of
-                               38400 / 65536 Hz (0.5859 Hz), captured at
-                               sync found
-1        [23:16]   RSSI        Channel power in dBFS, signed, 1 dB units,
-                               captured at sync found
+1        [15:0]    FREQ        Carrier offset removed from the burst,
+                               signed, in units of 38400 / 65536 Hz
+                               (0.5859 Hz), taken at sync found
+1        [23:16]   RSSI        Burst power in dBFS, signed, 1 dB units,
+                               taken at sync found
 1        [31:24]   SNR         Es/N0 estimate, unsigned, 0.25 dB units,
-                               taken at the end of the frame, saturating at
+                               taken at the last CRC symbol, saturating at
                                63.75 dB
 2        [31:0]    TIMESTAMP   The channel's input beat count at the last
                                symbol of the sync word (section 6.3)
@@ -220,10 +220,76 @@ sink stalls for longer than one whole frame of that channel.
 Each channel counts its own input beats from 0, starting with the first beat
 after the channel is enabled. A clear (section 9) does not restart the count.
 TIMESTAMP is the count of the last beat of the 4-sps sample at which the
-receiver decides the last symbol of the sync word. That beat follows the beat
-that carries the centre of that symbol by the receiver's delay, which is
-4.5 symbols within one symbol either way (matched filter and interpolator).
-The count does not depend on any other channel.
+receiver decides the last symbol of the sync word (sync found). That beat
+follows the beat that carries the centre of that symbol by the receiver's
+delay of 4.5 symbols (matched filter and interpolator), within the bound of
+section 6.4. The count does not depend on any other channel.
+
+6.4 Header accuracy
+-------------------
+
+The measured fields of the header describe the burst as it arrives at
+``s_axis_tdata``. FREQ, RSSI and TIMESTAMP are taken at sync found, and SNR
+when the last CRC symbol is decided. What each field measures is listed
+below, with Rs the symbol rate of the channel.
+
+==========  ================================================================
+Field       Measures
+==========  ================================================================
+FREQ        The whole carrier offset removed from the burst, which is the
+            derotator's frequency word (carrier estimate and FLL
+            corrections) plus the phase loop's frequency integrator. It is
+            positive when the carrier lies above the channel centre.
+RSSI        The power of the channel within the occupied band of the burst,
+            1.25 Rs wide and centred on its carrier, signal and noise
+            alike. The signal's share is the burst power Ps, its mean power
+            at the input over random data (Es times Rs), so the lower power
+            of the alternating preamble does not lower the reading.
+SNR         Es/N0 of the burst, with N0 the density of the input noise
+TIMESTAMP   The channel beat count of section 6.3
+INVERTED    1 when the sync word was matched in inverted polarity, so that
+            every decision of the frame was inverted. A burst sent with zero
+            carrier phase and zero offset is received in the polarity sent.
+CRC_ERR     1 when the length, payload and CRC as received do not check
+CLIP        As in section 6.1
+==========  ================================================================
+
+The accuracy of each field is listed below. The error is the header value
+less the value at the input, rounding of the field included. A bound holds
+for every delivered frame that meets the conditions of its row, at every
+rate, with carrier offsets up to 2.4 kHz and clock offsets up to 100 ppm in
+either direction and white Gaussian noise at the input. Unless the row says
+otherwise, Ps is from -50 to -10 dBFS. Pband is the input noise power within
+the occupied band, and Eb/N0 equals Es/N0 for BPSK. A field with no row for
+the conditions of a frame is not specified for that frame.
+
+=========  ===================================  ==============================
+Field      Conditions                           Bound
+=========  ===================================  ==============================
+RSSI       Es/N0 4 dB or more                   10 log10(Ps + Pband) in dBFS,
+                                                +-2 dB
+RSSI       Ps above -10 dBFS, clipped input     -12 dBFS or more
+           included
+FREQ       Eb/N0 10 dB or more                  +-0.02 Rs (192, 96 and 48 Hz
+                                                at 9.6, 4.8 and 2.4 kbaud)
+FREQ       Eb/N0 from 4 to 10 dB                +-0.04 Rs
+SNR        Es/N0 from 4 to 20 dB, payload of    +-2 dB
+           16 bytes or more
+SNR        Es/N0 from 4 to 20 dB, payload of    +-3 dB
+           0 to 15 bytes
+SNR        Es/N0 above 20 dB, noise-free input  18 dB or more
+           included
+TIMESTAMP  Every frame                          4.5 symbols +-1 symbol after
+                                                the beat that carries the
+                                                centre of the last sync symbol
+CHANNEL,   Every frame                          Exact
+LENGTH,
+RATE,
+CRC_ERR,
+CLIP
+INVERTED   Zero carrier phase and zero offset   Exact, as sent
+           sent
+=========  ===================================  ==============================
 
 7 Frame outcomes
 ================
