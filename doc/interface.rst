@@ -258,10 +258,12 @@ The accuracy of each field is listed below. The error is the header value
 less the value at the input, rounding of the field included. A bound holds
 for every delivered frame that meets the conditions of its row, at every
 rate, with carrier offsets up to 2.4 kHz and clock offsets up to 100 ppm in
-either direction and white Gaussian noise at the input. Unless the row says
-otherwise, Ps is from -50 to -10 dBFS. Pband is the input noise power within
-the occupied band, and Eb/N0 equals Es/N0 for BPSK. A field with no row for
-the conditions of a frame is not specified for that frame.
+either direction and white Gaussian noise at the input. They also hold with
+impulses that the receiver blanks and with neighbours up to 10 dB above the
+burst in the adjacent channels. Unless the row says otherwise, Ps is from
+-50 to -10 dBFS. Pband is the input noise power within the occupied band,
+and Eb/N0 equals Es/N0 for BPSK. A field with no row for the conditions of a
+frame is not specified for that frame.
 
 =========  ===================================  ==============================
 Field      Conditions                           Bound
