@@ -323,11 +323,27 @@ A dropped or aborted frame produces no output words.
 8.1 Access rules
 ----------------
 
-Every access completes in the cycle in which ``s_apb_penable`` is high, with
-no wait state, once reset is over. A read returns the register as it was in
-the setup phase, and a write takes effect from the next cycle. Addresses are
-byte addresses and every register is 32 bits wide. The rules below apply to
-every register.
+The block counts a slot phase from 0 to 15. Phase 0 is the first cycle after
+reset ends, and the phase advances by one in every cycle. Every access is
+carried out in an op cycle, the first cycle at phase 5 or 13 in its access
+phase (``s_apb_psel`` and ``s_apb_penable`` high), and completes two cycles
+later with ``s_apb_pready`` high. An access therefore takes 2 to 9 wait
+states, 9 when its access phase begins in the cycle after an op cycle. The
+bound holds for every register and under any other traffic once reset is
+over. The completion phase for each start of the access phase is listed
+below.
+
+==========================  ========  =================  ===========
+Access phase begins at      Op cycle  Completes at       Wait states
+==========================  ========  =================  ===========
+Phase 6 to 13               Phase 13  Phase 15           9 to 2
+Phase 14 to 5               Phase 5   Phase 7            9 to 2
+==========================  ========  =================  ===========
+
+A read returns the register as it is in the op cycle. A write takes effect
+from the cycle after the op cycle, which is the cycle before completion.
+Addresses are byte addresses and every register is 32 bits wide. The rules
+below apply to every register.
 
 * An address that is not listed, or is not a multiple of 4, completes with
   ``s_apb_pslverr`` high. A write there changes nothing and a read returns 0.
@@ -339,6 +355,10 @@ every register.
 * The per-channel block of a channel number of ``NUM_CHANNELS`` or higher is
   unmapped.
 * ``s_apb_pprot`` is ignored.
+
+An access that has not completed when ``rst_n`` goes low has no effect. It
+is carried out after reset ends as if its access phase began in the first
+cycle after reset, so it completes at phase 7, and it takes effect once.
 
 8.2 Global registers
 --------------------
@@ -382,11 +402,32 @@ Offset   Name        Access  Reset        Content
 +0x08    STATUS      RO      0            Status (section 8.4)
 +0x10    CRC_CNT     RW1C    0            [15:0] CRC failures, saturating
 +0x14    OVR_CNT     RW1C    0            [15:0] overruns, saturating
-+0x18    ABT_CNT     RW1C    0            [15:0] aborted frames, saturating
++0x18    ABT_CNT     RW1C    0            Aborted frames by reason, four
+                                          saturating fields (section 8.4)
 =======  ==========  ======  ===========  ====================================
 
-A counter holds at 0xFFFF. A write with bit 0 set, under strobe 0, clears the
-counter. Other write data is ignored, and no error is returned.
+CRC_CNT and OVR_CNT hold at 0xFFFF, and each field of ABT_CNT holds at
+0xFF. A write with bit 0 set, under strobe 0, clears CRC_CNT or OVR_CNT. A
+write to ABT_CNT clears field k when bit 8k is set under strobe k, so
+0x01010101 with all strobes clears all four. Other write data is ignored,
+and no error is returned.
+
+A count includes every increment made before the op cycle of the access,
+and a clear clears exactly those. An increment made in the op cycle or
+later is counted after the access. A read never misses an increment that
+the block has made but not yet written to its storage. The increments are
+made as listed below, where C is the completion cycle of the access.
+
+=====================  =====================================================
+Increment              Made
+=====================  =====================================================
+Input overrun          In the cycle after the beat's transfer. A read or
+                       clear counts or clears the overruns of beats
+                       transferred up to cycle C - 4, and an overrun of a
+                       beat transferred in C - 3 or later counts after it
+Page overrun, CRC      At phase 3 of a slot, so before a read or clear
+failure, abort         whose op cycle is at phase 5 or 13 of the same slot
+=====================  =====================================================
 
 8.4 Configuration and status fields
 -----------------------------------
@@ -429,6 +470,19 @@ RSSI       [15:8]    Channel power in dBFS, signed
 FREQ       [31:16]   Current carrier offset estimate, as header FREQ
 =========  ========  ==========================================================
 
+The fields of ``ABT_CNT`` are listed below. Each counts the frames aborted
+for its reason (section 7).
+
+=========  ========  ==========================================================
+Field      Bits      Abort reason
+=========  ========  ==========================================================
+LENGTH     [7:0]     Length byte above 64
+TIMEOUT    [15:8]    Lock or squelch lost in the frame for 16 symbols
+SLIP       [23:16]   Cycle slip
+CLEAR      [31:24]   Clear command, or a pending ENABLE or RATE that took
+                     effect (section 9.2)
+=========  ========  ==========================================================
+
 8.5 Interrupts
 --------------
 
@@ -448,12 +502,8 @@ Overrun     An input beat or a frame of the channel is dropped for overrun
 ``IRQ_ENABLE``. ``irq`` is high while any pending bit of a source enabled in
 ``IRQ_ENABLE`` is set. It is registered, so it follows a change of the
 pending bits or of ``IRQ_ENABLE`` one cycle after the change can be read. A
-pending bit is cleared by writing 1 to it. When a write of 1 and a new event
-for the same bit meet in one cycle, the bit stays set.
-
-When a counter clear and an increment of the same counter meet in one cycle,
-the counter reads 1 afterwards, or 2 when both overrun increments of
-section 10 meet the clear.
+pending bit is cleared by writing 1 to it, in the op cycle of the write.
+When a new event for the bit comes in the op cycle, the bit stays set.
 
 9 Channel control
 =================
@@ -461,19 +511,40 @@ section 10 meet the clear.
 9.1 Enable, clear and reconfiguration
 -------------------------------------
 
-Writing ENABLE = 1 to a disabled channel takes effect at once. The channel's
-next beat starts from its initial state: squelch closed, gain and loops at
-their reset values, acquisition mode, no frame in progress, beat count 0.
+Beats leave the input FIFO in the order in which they entered, at most one
+per slot, at phase 0. A register write applies to a beat when the write
+completes before the beat leaves the FIFO.
+
+Writing ENABLE = 1 to a disabled channel takes effect when the write
+completes. Beats of the channel transferred in the completion cycle or later
+are accepted, and ``STATUS.ACTIVE`` reads 1. The channel's next beat starts
+from its initial state: squelch closed, gain and loops at their reset
+values, acquisition mode, no frame in progress, beat count 0.
 
 A clear, by a write of 1 to ``CMD.CLEAR``, returns an enabled channel to its
-initial state at its next beat that leaves the input FIFO, except that the
-beat count continues. A frame in progress is aborted and counted in
-``ABT_CNT``, and a frame already queued for output is still delivered. A
-clear of a disabled channel has no effect. A clear also applies a pending
-ENABLE or RATE (section 9.2).
+initial state at its first beat that leaves the input FIFO after the write
+completes, except that the beat count continues. A frame in progress is
+aborted and counted in ``ABT_CNT.CLEAR``, and a frame already queued for
+output is still delivered. A clear of a disabled channel has no effect. A
+clear also applies a pending ENABLE or RATE (section 9.2).
 
 The other fields of ``CFG`` (CRC_DROP, SQ_LEVEL, SYNC_ERR, DOT_RUN) take
-effect at the channel's next symbol or beat, with no clear.
+effect with no clear, from the first beat of the channel that leaves the
+input FIFO after the write completes. A frame is dropped for a bad CRC by
+the CRC_DROP in effect at the beat that completes its CRC.
+
+The outcome of a write for the beats around it follows from section 8.1 and
+is listed below for a beat that leaves the FIFO at phase 0 of slot k.
+
+===========================================  ================================
+Access phase of the write begins at          The beat of slot k
+===========================================  ================================
+Phase 6 to 13 of slot k - 1                  Uses the write (completes at
+                                             phase 15, the cycle before)
+Phase 14 or 15 of slot k - 1 (15 is the     Does not (completes at phase 7
+cycle before the beat leaves), phase 0 of    of slot k), the next beat of the
+slot k (the same cycle) or later             channel does
+===========================================  ================================
 
 9.2 Pending configuration
 -------------------------
@@ -506,25 +577,46 @@ consecutive symbols.
 ======================
 
 Where two requests meet on one register or resource, the outcome is listed
-below.
+below. C is the completion cycle of an APB access (section 8.1).
 
 =================================================  ===========================
 Requests                                           Outcome
 =================================================  ===========================
-Counter increment and clear write, same cycle      Counter reads 1
-Interrupt event and write of 1 to its bit          Bit stays set
-Two increments of one ``OVR_CNT`` in one cycle     Counter advances by 2,
-(input overrun and page overrun)                   saturating
+Input overrun of a beat transferred in C - 3 and   Counter reads 1 after the
+a clear of that ``OVR_CNT``                        clear
+Input overrun of a beat transferred in C - 4 or    The overrun is cleared
+earlier and a clear of that ``OVR_CNT``
+Page overrun, CRC failure or abort and a clear of  The increment comes first
+the counter or field in the same slot              and is cleared
+Input overrun and a read of that ``OVR_CNT``       Counted when the beat was
+                                                   transferred in C - 4 or
+                                                   earlier, also when the
+                                                   increment is not yet stored
+Interrupt event and write of 1 to its bit, in the  Bit stays set
+op cycle of the write
+Input and page overrun of one channel in one       Counter advances by 2,
+cycle                                              saturating
+Overruns on every beat, of one channel or many     Every overrun is counted
 CFG write while a change is pending                Latest write pending
-CFG write and the commit of the pending change     Commit applies the value
-in the same cycle                                  it read; a differing new
-                                                   write stays pending
+CFG write and the commit of the pending change     The commit applies the
+                                                   values of the writes that
+                                                   completed before its beat
+                                                   left the FIFO; a differing
+                                                   later write stays pending
+CFG write and a beat of the channel leaving the    The beat uses the write
+FIFO                                               when the write completed
+                                                   before it (section 9.1)
 Clear command and a beat of the channel in         Beats that left the FIFO
-flight                                             before the clear are
-                                                   processed before it; the
-                                                   clear applies at the next
-                                                   beat that leaves the FIFO
+flight                                             before the clear completed
+                                                   are processed before it;
+                                                   the clear applies at the
+                                                   next beat that leaves the
+                                                   FIFO
 Two clear commands before the next beat            One clear
+Status refresh of a channel and a read of its      Order is free within one
+``STATUS``                                         slot
+APB access and ``rst_n`` low before it completes   No effect, carried out
+                                                   after reset (section 8.1)
 Page free (last word sent) and page allocation     The freed page is
 of the same channel in the same cycle              available to the
                                                    allocation
