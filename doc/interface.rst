@@ -541,7 +541,7 @@ Access phase of the write begins at          The beat of slot k
 ===========================================  ================================
 Phase 6 to 13 of slot k - 1                  Uses the write (completes at
                                              phase 15, the cycle before)
-Phase 14 or 15 of slot k - 1 (15 is the     Does not (completes at phase 7
+Phase 14 or 15 of slot k - 1 (15 is the      Does not (completes at phase 7
 cycle before the beat leaves), phase 0 of    of slot k), the next beat of the
 slot k (the same cycle) or later             channel does
 ===========================================  ================================
