@@ -1,6 +1,8 @@
 // ============================================================================
 // mtk_directed_tests.svh : register, reset, overrun and interrupt tests
 // ============================================================================
+typedef class mtk_reg_tests;
+
 class mtk_directed_tests;
 
   mtk_env         env;
@@ -816,8 +818,20 @@ class mtk_directed_tests;
       "irq":               irq_test();
       "cfg_pending":       cfg_pending();
       "clear":             clear_test();
-      default: mtk_report::fail(-1, "test name", "a listed test", name);
+      default:             run_other(name);
     endcase
   endtask
 
+  task run_other(string name);
+    mtk_reg_tests other;
+    bit           known;
+    other = new(env);
+    other.run_named(name, known);
+    if (!known) begin
+      mtk_report::fail(-1, "test name", "a listed test", name);
+    end
+  endtask
+
 endclass
+
+`include "mtk_reg_tests.svh"
