@@ -13,7 +13,8 @@ UNIT_LISTS     := $(sort $(wildcard dv/unit/*/tests.list))
 TOP_LISTS      := $(wildcard dv/top/tests.list)
 
 .PHONY: ci all lint lint-verilator mutants mutants-draw lint-slang test test-unit test-top elab \
-        formal synth pnr coverage mutants demod-model clean
+        formal synth pnr pnr-synth pnr-layout pnr-equiv gate-sim coverage mutants \
+        demod-model clean
 
 all: lint test elab
 
@@ -96,6 +97,29 @@ demod-model:
 synth:
 	mkdir -p $(BUILD)/synth
 	$(SYNTH_CMD) $(BUILD)/synth
+
+# ----------------------------------------------------------------------------
+# Layout, equivalence and gate-level simulation at PNR_CHANNELS
+# ----------------------------------------------------------------------------
+# Every step runs, and the report check fails on any step that left no result.
+pnr:
+	-$(MAKE) --no-print-directory -k pnr-synth pnr-layout pnr-equiv gate-sim
+	python3 pnr/check_reports.py $(PNR_BUILD)
+
+pnr-synth:
+	rm -rf $(PNR_BUILD)/synth
+	mkdir -p $(PNR_BUILD)/synth
+	$(PNR_SYNTH_CMD)
+
+pnr-layout:
+	rm -rf $(PNR_FLOW_DIR)
+	$(PNR_LAYOUT_CMD)
+
+pnr-equiv:
+	$(PNR_EQUIV_CMD)
+
+gate-sim:
+	$(GATE_SIM_CMD)
 
 clean:
 	rm -rf $(BUILD)

@@ -26,8 +26,10 @@ set_output_delay -clock clk -min [expr {0.10 * $clock_period}] $output_ports
 # ----------------------------------------------------------------------------
 # Reset
 # ----------------------------------------------------------------------------
-# The reset net is not buffered before placement, so its timing is left to
-# the layout; only data pins are timed here.
+# The synchronous reset reaches every register from one port and is not
+# buffered before placement, so it is cut until the layout has buffered it.
+# The layout's reset_timing.tcl then removes this false path, and the reset is
+# timed with the same delays as a data input.
 set_input_delay -clock clk -max [expr {0.40 * $clock_period}] [get_ports rst_n]
 set_input_delay -clock clk -min [expr {0.10 * $clock_period}] [get_ports rst_n]
 set_false_path -from [get_ports rst_n]
