@@ -19,3 +19,23 @@ ELAB_CMD        = gatesyn lint --top $(TOP) --rules chip --no-latches \
 # Synthesis and timing
 # ----------------------------------------------------------------------------
 SYNTH_CMD       = gatesyn tools/synth.tcl
+
+# ----------------------------------------------------------------------------
+# Layout at a reduced channel count
+# ----------------------------------------------------------------------------
+PNR_CHANNELS   ?= 16
+PNR_CORES      ?= 4
+PNR_BUILD      := $(abspath $(BUILD)/pnr)
+PNR_FLOW_DIR   := $(PNR_BUILD)/flow
+PNR_LOGS       := $(PNR_FLOW_DIR)/logs/ihp-sg13g2/$(TOP)/base
+PNR_RESULTS    := $(PNR_FLOW_DIR)/results/ihp-sg13g2/$(TOP)/base
+PNR_NETLIST    := $(PNR_BUILD)/synth/$(TOP).v
+
+PNR_SYNTH_CMD   = gatesyn tools/pnr_synth.tcl $(PNR_BUILD)/synth $(PNR_CHANNELS) $(PNR_CORES)
+PNR_LAYOUT_CMD  = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+                  DESIGN_CONFIG=$(abspath pnr/config.mk) WORK_HOME=$(PNR_FLOW_DIR) \
+                  NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$(shell command -v laypnr) \
+                  SYNTH_NETLIST_FILES=$(PNR_NETLIST) $(PNR_LOGS)/6_report.log
+PNR_EQUIV_CMD   = tools/pnr_equiv.sh $(PNR_BUILD) $(PNR_CHANNELS) $(PNR_CORES) \
+                  $(PNR_RESULTS)/6_final.v
+GATE_SIM_CMD    = tools/gate_sim.sh $(PNR_BUILD) $(PNR_CHANNELS)
