@@ -191,9 +191,38 @@ isolation_A to C      Channel 5 with idle, saturated and noisy neighbours
 isolation_b2b         Channel 5 alone, reference for the isolation comparison
 awgn_ebn0_4, _7       Bit error rate within 1 dB of coherent BPSK
 offset_awgn_ebn0_7    Same at the 2.4 kHz and 100 ppm extremes
-acq_rate_0 to 2       At least 99% of frames acquired at 10 dB Eb/N0
+acq_rate_0 to 2       At least 99% of frames acquired at 10 dB Eb/N0, at 9.6,
+                      4.8 and 2.4 kbaud
 noise_only            At most one false start per 100,000 noise symbols
+adjacent              Equal-power neighbours 12.5 kHz above and below, no
+                      frame lost
+adjacent_strong       Acquisition with one neighbour 10 dB stronger
+squelch_0 to 2        Squelch open on bursts at 10 dB Eb/N0, closed on noise
+                      3 dB below the squelch level
+slip_180              Carrier phase step of 180 degrees in the payload,
+                      frame delivered with ``CRC_ERR``, next frame acquired
+slip_ramp             Carrier phase turned by two cycles over 48 symbols in
+                      the payload, a cycle slip, frame aborted, next frame
+                      acquired
 ====================  ==========================================================
+
+The acquisition tests send 400 bursts with 4-byte payloads at 10 dB Eb/N0,
+four on each of 100 channels, so at most 4 may be lost. Each burst follows
+16 to 200 symbols of noise and has its own random level (-35 to -20 dBFS),
+carrier phase and symbol timing. Carrier offsets are uniform over 2.4 kHz
+and clock offsets over 100 ppm in either direction, and the first burst of
+every fourth channel sits at one of the four corners of that range. The
+squelch is left at its reset level. ``adjacent_strong`` sends
+the same bursts without offsets on 32 channels, each with a neighbour 10 dB
+above its level on alternate sides, and is scored against the same 99%.
+
+The squelch tests print ``STATUS`` of channels 0 to 3 (``+status_every``)
+with ``SQ_LEVEL`` at 40. Channels 0 and 1 carry bursts at -25 dBFS, whose
+noise alone is already above the opening level, and must read ``SQ_OPEN``
+throughout every burst and deliver their frames. Channels 2 and 3 carry
+noise whose mean power is 3 dB below the opening level. They must never read
+``SQ_OPEN``, deliver no frame and abort none. ``dv/model/check_squelch.py``
+scores the ``STATUS`` samples after the result checker.
 
 The isolation invariant holds when the lines of channel 5 are identical in the
 results of the four isolation folders. That comparison is made by the result

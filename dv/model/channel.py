@@ -103,6 +103,7 @@ class Burst:
         self.freq_hz = freq_hz
         self.ppm = ppm
         self.phase = phase
+        self.phase_steps = []           # (symbol, radians, symbols to turn)
 
     def period(self):
         return samples_per_symbol(self.baud, self.ppm)
@@ -113,10 +114,25 @@ class Burst:
     def end(self):
         return self.centre(len(self.symbols) - 1) + PULSE_SPAN * self.period()
 
+    def carrier_phase(self, n_samples):
+        """Carrier phase per sample, with the steps turned in linearly.
+
+        A step of span 0 is taken at once, half a symbol before the centre of
+        its symbol, so that symbol is the first to carry it.
+        """
+        samples = np.arange(n_samples)
+        angle = 2 * np.pi * self.freq_hz * (samples / SAMPLE_RATE) + self.phase
+        for symbol, step, span in self.phase_steps:
+            begin = self.centre(symbol) - 0.5 * self.period()
+            if span > 0:
+                angle += step * np.clip((samples - begin) / (span * self.period()), 0.0, 1.0)
+            else:
+                angle += step * (samples >= begin)
+        return angle
+
     def waveform(self, n_samples):
         real = shape(self.symbols, self.baud, self.ppm, self.start, n_samples)
-        t = np.arange(n_samples) / SAMPLE_RATE
-        rotation = np.exp(1j * (2 * np.pi * self.freq_hz * t + self.phase))
+        rotation = np.exp(1j * self.carrier_phase(n_samples))
         return np.sqrt(dbfs_power(self.level_dbfs)) * real * rotation
 
 
@@ -125,8 +141,9 @@ def synthesize(n_samples, bursts, rng, noise=0.0, impulses=(), adjacent=None):
 
     noise is the complex AWGN power in LSB^2 over the whole band (0 for
     silence between and under the bursts). impulses are (sample, length,
-    level_dbfs) tuples, each a short burst of random phase. adjacent is
-    (baud, level_dbfs, side) or None. Returns I, Q as int arrays and a
+    level_dbfs) tuples, each a short burst of random phase. adjacent is one
+    neighbour (baud, level_dbfs, side), a list of them, or None, with side
+    +1 above the channel and -1 below it. Returns I, Q as int arrays and a
     boolean array marking samples at full scale.
     """
     x = np.zeros(n_samples, dtype=complex)
@@ -135,7 +152,9 @@ def synthesize(n_samples, bursts, rng, noise=0.0, impulses=(), adjacent=None):
     if noise > 0:
         x += complex_noise(rng, n_samples, noise)
     if adjacent is not None:
-        x += adjacent_channel(rng, n_samples, adjacent[0], adjacent[1], adjacent[2])
+        neighbours = [adjacent] if np.isscalar(adjacent[0]) else adjacent
+        for baud, level_dbfs, side in neighbours:
+            x += adjacent_channel(rng, n_samples, baud, level_dbfs, side)
     for position, length, level_dbfs in impulses:
         amplitude = np.sqrt(dbfs_power(level_dbfs))
         x[position:position + length] += amplitude * np.exp(

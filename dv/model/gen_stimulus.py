@@ -28,12 +28,14 @@ sink_stall_beat B asks for the sink to stall N clocks from global beat B.
 import argparse
 import math
 import os
+import sys
 
 import numpy as np
 from scipy.special import erfc
 
 import airframe
 import channel
+import scenarios_acq
 
 SLOT_CYCLES = 16
 BURST_BEATS = 128
@@ -92,6 +94,7 @@ class Frame:
         self.absent = absent
         self.phase = phase              # carrier phase, random when None
         self.impulses = []              # (symbol offset, samples, level dBFS)
+        self.phase_steps = []           # (symbol, radians, symbols to turn)
         self.writes = []                # (symbol offset, register, data)
         self.clip = None                # expected header CLIP, None if free
 
@@ -260,20 +263,6 @@ def sc_impulse_payload(rng, args):
     return dict(plans=plans, criterion="deliver")
 
 
-def sc_adjacent(rng, args):
-    # A neighbour at the same power, 12.5 kHz above or below, as far as the
-    # channelizer lets it through
-    plans = {}
-    for ch in range(4):
-        level = -25.0
-        plan = Plan(noise=ebn0_noise(level, 0, 15.0))
-        plan.adjacent = (channel.BAUD[0], level, 1 if ch % 2 == 0 else -1)
-        for index in range(3):
-            plan.frames.append(Frame(random_payload(rng, 16), gap=30, level=level))
-        plans[ch] = plan
-    return dict(plans=plans, criterion="exact")
-
-
 def sc_amp_range(rng, args):
     plans = {}
     for ch, level in enumerate([-50.0, -40.0, -30.0, -20.0, -10.0]):
@@ -357,22 +346,6 @@ def sc_bad_length(rng, args):
     return dict(plans={0: plan}, criterion="exact", counters=[("ABT_CNT", 0, 2)])
 
 
-def sc_acq_rate(rate, channels, frames):
-    def build(rng, args):
-        plans = {}
-        for ch in range(channels):
-            level = float(rng.uniform(-35, -20))
-            plan = Plan(rate=rate, noise=ebn0_noise(level, rate, 10.0))
-            for index in range(frames):
-                plan.frames.append(Frame(random_payload(rng, 4), rate=rate,
-                                         gap=int(rng.integers(20, 250)), level=level,
-                                         freq=float(rng.uniform(-2400, 2400)),
-                                         ppm=float(rng.uniform(-100, 100))))
-            plans[ch] = plan
-        return dict(plans=plans, criterion="acq")
-    return build
-
-
 def sc_reset_midtraffic(rng, args):
     plans = {}
     for ch in range(4):
@@ -393,7 +366,6 @@ SCENARIOS = {
     "sync_all128": sc_sync_all128,
     "impulse_preamble": sc_impulse_preamble,
     "impulse_payload": sc_impulse_payload,
-    "adjacent": sc_adjacent,
     "amp_range": sc_amp_range,
     "noise_only": sc_noise_only(-40.0, 50),
     "noise_only_sq_reset": sc_noise_only(-70.0, None),
@@ -404,14 +376,12 @@ SCENARIOS = {
     "clear_midframe": sc_clear_midframe,
     "crc_error": sc_crc_error,
     "bad_length": sc_bad_length,
-    "acq_rate_0": sc_acq_rate(0, 16, 7),
-    "acq_rate_1": sc_acq_rate(1, 16, 7),
-    "acq_rate_2": sc_acq_rate(2, 16, 7),
     "reset_midtraffic": sc_reset_midtraffic,
 }
 for _x in (4, 6, 7, 8, 10):
     SCENARIOS["awgn_ebn0_%d" % _x] = sc_awgn(float(_x), False)
     SCENARIOS["offset_awgn_ebn0_%d" % _x] = sc_awgn(float(_x), True)
+SCENARIOS.update(scenarios_acq.scenarios(sys.modules[__name__]))
 
 
 # ----------------------------------------------------------------------------
@@ -435,6 +405,7 @@ def layout(plan, rng):
         phase = rng.uniform(0, 2 * np.pi)
         burst = channel.Burst(symbols, baud, start, frame.level, frame.freq, frame.ppm,
                               phase if frame.phase is None else frame.phase)
+        burst.phase_steps = frame.phase_steps
         placed.append((frame, burst))
         position = burst.end()
     position += plan.tail * symbol_samples(plan.rate)
