@@ -117,7 +117,7 @@ module mtk_derotator #(
       .rd_en  (s_valid),
       .rd_addr(s_tag[ADDR_W-1:0]),
       .rd_data(rd_data),
-      .wr_en  (pipe_reg[2]),
+      .wr_en  (pipe_reg[3]),
       .wr_addr(channel),
       .wr_data(row_next)
   );
@@ -176,15 +176,8 @@ module mtk_derotator #(
   end
 
   // ==========================================================================
-  // Frequency word, phase and skip count
+  // Skip count
   // ==========================================================================
-  wire signed [FREQ_W:0] freq_sum = $signed(
-      {freq_old[FREQ_W-1], freq_old}
-  ) + $signed(
-      {{(FREQ_W + 1 - ERR_W) {correction[ERR_W-1]}}, correction}
-  );
-  wire [FREQ_W-1:0] freq_new = (freq_sum > FREQ_MAX) ? FREQ_MAX[FREQ_W-1:0] :
-                               (freq_sum < FREQ_MIN) ? FREQ_MIN[FREQ_W-1:0] : freq_sum[FREQ_W-1:0];
   reg [HOLD_W-1:0] hold_new;
 
   always @(*) begin
@@ -201,16 +194,35 @@ module mtk_derotator #(
   // Stage registers
   // ==========================================================================
   // The bank and history data arrive late in the cycle after s_valid, so the
-  // phase sum and the table lookups are left to the next cycles.
+  // frequency sum, the phase sum and the table lookups are left to the next
+  // cycles. The row is written back in the third cycle.
   reg [PHASE_W-1:0] phase_reg;
-  reg [ FREQ_W-1:0] freq_reg;
+  reg [ FREQ_W-1:0] freq_old_reg;
+  reg [  ERR_W-1:0] correction_reg;
   reg [ HOLD_W-1:0] hold_reg;
 
   always @(posedge clk) begin
     if (pipe_reg[1]) begin
-      phase_reg <= phase_old;
-      freq_reg  <= freq_new;
-      hold_reg  <= hold_new;
+      phase_reg      <= phase_old;
+      freq_old_reg   <= freq_old;
+      correction_reg <= correction;
+      hold_reg       <= hold_new;
+    end
+  end
+
+  // Frequency word
+  wire signed [FREQ_W:0] freq_sum = $signed(
+      {freq_old_reg[FREQ_W-1], freq_old_reg}
+  ) + $signed(
+      {{(FREQ_W + 1 - ERR_W) {correction_reg[ERR_W-1]}}, correction_reg}
+  );
+  wire [FREQ_W-1:0] freq_new = (freq_sum > FREQ_MAX) ? FREQ_MAX[FREQ_W-1:0] :
+                               (freq_sum < FREQ_MIN) ? FREQ_MIN[FREQ_W-1:0] : freq_sum[FREQ_W-1:0];
+  reg [FREQ_W-1:0] freq_reg;
+
+  always @(posedge clk) begin
+    if (pipe_reg[2]) begin
+      freq_reg <= freq_new;
     end
   end
 

@@ -17,13 +17,14 @@ module mtk_derotator_checker (
     input wire                   history_check,
     input wire                   fll_due,
     input wire                   fll_present,
+    input wire                   freq_check,
     input wire [           17:0] freq_new,
     input wire                   bank_rd_en,
     input wire                   bank_wr_en
 );
 
   localparam LATENCY = 6;
-  localparam WRITE_DELAY = 2;
+  localparam WRITE_DELAY = 3;
   localparam signed [17:0] FREQ_LIMIT = 18'sd98304;
 
   default clocking @(posedge clk);
@@ -81,7 +82,7 @@ module mtk_derotator_checker (
 
   // Frequency word within the specification's limit
   a_freq_limit :
-  assert property (history_check |-> freq_in_limit)
+  assert property (freq_check |-> freq_in_limit)
   else $error("mtk_derotator: frequency word %0d beyond the limit at %0t", freq_signed, $time);
 
   // Row written back within the slot
@@ -109,7 +110,8 @@ bind mtk_derotator mtk_derotator_checker u_derotator_checker (
     .history_check (pipe_reg[1]),
     .fll_due       (fll_due),
     .fll_present   (fll_present),
+    .freq_check    (pipe_reg[2]),
     .freq_new      (freq_new),
     .bank_rd_en    (s_valid),
-    .bank_wr_en    (pipe_reg[2])
+    .bank_wr_en    (pipe_reg[3])
 );
