@@ -100,53 +100,40 @@ module mtk_decimator #(
       .wr_data(row_next)
   );
 
-  wire [ROW_W-1:0] row = clear ? {ROW_W{1'b0}} : rd_data;
-
-  // ==========================================================================
-  // Integrators, every beat
-  // ==========================================================================
-  wire [CIC_W-1:0] i_wide = {{(CIC_W - IN_W) {i_reg[IN_W-1]}}, i_reg};
-  wire [CIC_W-1:0] q_wide = {{(CIC_W - IN_W) {q_reg[IN_W-1]}}, q_reg};
-  wire [CIC_W-1:0] i_int1 = row[ROW_INT1*CIC_W+:CIC_W] + i_wide;
-  wire [CIC_W-1:0] q_int1 = row[(ROW_Q+ROW_INT1)*CIC_W+:CIC_W] + q_wide;
-  // Second integrator as one sum of three, so the late bank data passes a
-  // single carry chain.
-  wire [CIC_W-1:0] i_int2 = row[ROW_INT2*CIC_W+:CIC_W] + row[ROW_INT1*CIC_W+:CIC_W] + i_wide;
-  wire [CIC_W-1:0] q_int2 = row[(ROW_Q+ROW_INT2)*CIC_W+:CIC_W] +
-      row[(ROW_Q+ROW_INT1)*CIC_W+:CIC_W] + q_wide;
-  wire clip_any = row[ROW_CLIP] || side_in_reg[`MTK_SIDE_CLIP];
-
-  reg [CIC_W-1:0] i_int1_reg;
-  reg [CIC_W-1:0] q_int1_reg;
-  reg [CIC_W-1:0] i_int2_reg;
-  reg [CIC_W-1:0] q_int2_reg;
-  reg [CIC_W-1:0] i_delay1_reg;
-  reg [CIC_W-1:0] q_delay1_reg;
-  reg [CIC_W-1:0] i_delay2_reg;
-  reg [CIC_W-1:0] q_delay2_reg;
-  reg clip_reg;
+  // The bank data arrive late in the cycle after s_valid, so the row is
+  // registered before any sum, and the integrators and combs of the next
+  // cycle are each formed as one sum of several terms.
+  reg [ROW_W-1:0] row_reg;
 
   always @(posedge clk) begin
     if (pipe_reg[1]) begin
-      i_int1_reg   <= i_int1;
-      q_int1_reg   <= q_int1;
-      i_int2_reg   <= i_int2;
-      q_int2_reg   <= q_int2;
-      i_delay1_reg <= row[ROW_COMB1*CIC_W+:CIC_W];
-      q_delay1_reg <= row[(ROW_Q+ROW_COMB1)*CIC_W+:CIC_W];
-      i_delay2_reg <= row[ROW_COMB2*CIC_W+:CIC_W];
-      q_delay2_reg <= row[(ROW_Q+ROW_COMB2)*CIC_W+:CIC_W];
-      clip_reg     <= clip_any;
+      row_reg <= clear ? {ROW_W{1'b0}} : rd_data;
     end
   end
 
+  wire [CIC_W-1:0] i_int1_old = row_reg[ROW_INT1*CIC_W+:CIC_W];
+  wire [CIC_W-1:0] q_int1_old = row_reg[(ROW_Q+ROW_INT1)*CIC_W+:CIC_W];
+  wire [CIC_W-1:0] i_int2_old = row_reg[ROW_INT2*CIC_W+:CIC_W];
+  wire [CIC_W-1:0] q_int2_old = row_reg[(ROW_Q+ROW_INT2)*CIC_W+:CIC_W];
+  wire [CIC_W-1:0] i_delay1 = row_reg[ROW_COMB1*CIC_W+:CIC_W];
+  wire [CIC_W-1:0] q_delay1 = row_reg[(ROW_Q+ROW_COMB1)*CIC_W+:CIC_W];
+  wire [CIC_W-1:0] i_delay2 = row_reg[ROW_COMB2*CIC_W+:CIC_W];
+  wire [CIC_W-1:0] q_delay2 = row_reg[(ROW_Q+ROW_COMB2)*CIC_W+:CIC_W];
+  wire             clip_any = row_reg[ROW_CLIP] || side_in_reg[`MTK_SIDE_CLIP];
+
   // ==========================================================================
-  // Combs, on the last beat of a 4-sps sample
+  // Integrators every beat, combs on the last beat of a 4-sps sample
   // ==========================================================================
-  wire [CIC_W-1:0] i_comb1 = i_int2_reg - i_delay1_reg;
-  wire [CIC_W-1:0] q_comb1 = q_int2_reg - q_delay1_reg;
-  wire [CIC_W-1:0] i_comb2 = i_comb1 - i_delay2_reg;
-  wire [CIC_W-1:0] q_comb2 = q_comb1 - q_delay2_reg;
+  wire [CIC_W-1:0] i_wide = {{(CIC_W - IN_W) {i_reg[IN_W-1]}}, i_reg};
+  wire [CIC_W-1:0] q_wide = {{(CIC_W - IN_W) {q_reg[IN_W-1]}}, q_reg};
+  wire [CIC_W-1:0] i_int1 = i_int1_old + i_wide;
+  wire [CIC_W-1:0] q_int1 = q_int1_old + q_wide;
+  wire [CIC_W-1:0] i_int2 = i_int2_old + i_int1_old + i_wide;
+  wire [CIC_W-1:0] q_int2 = q_int2_old + q_int1_old + q_wide;
+  wire [CIC_W-1:0] i_comb1 = i_int2_old + i_int1_old + i_wide - i_delay1;
+  wire [CIC_W-1:0] q_comb1 = q_int2_old + q_int1_old + q_wide - q_delay1;
+  wire [CIC_W-1:0] i_comb2 = i_int2_old + i_int1_old + i_wide - i_delay1 - i_delay2;
+  wire [CIC_W-1:0] q_comb2 = q_int2_old + q_int1_old + q_wide - q_delay1 - q_delay2;
 
   reg  [CIC_W-1:0] i_cic_reg;
   reg  [CIC_W-1:0] q_cic_reg;
@@ -155,26 +142,26 @@ module mtk_decimator #(
   always @(posedge clk) begin
     if (pipe_reg[2]) begin
       row_next                                <= {ROW_W{1'b0}};
-      row_next[ROW_INT1*CIC_W+:CIC_W]         <= i_int1_reg;
-      row_next[(ROW_Q+ROW_INT1)*CIC_W+:CIC_W] <= q_int1_reg;
-      row_next[ROW_INT2*CIC_W+:CIC_W]         <= i_int2_reg;
-      row_next[(ROW_Q+ROW_INT2)*CIC_W+:CIC_W] <= q_int2_reg;
+      row_next[ROW_INT1*CIC_W+:CIC_W]         <= i_int1;
+      row_next[(ROW_Q+ROW_INT1)*CIC_W+:CIC_W] <= q_int1;
+      row_next[ROW_INT2*CIC_W+:CIC_W]         <= i_int2;
+      row_next[(ROW_Q+ROW_INT2)*CIC_W+:CIC_W] <= q_int2;
       if (strobe) begin
-        row_next[ROW_COMB1*CIC_W+:CIC_W]         <= i_int2_reg;
-        row_next[(ROW_Q+ROW_COMB1)*CIC_W+:CIC_W] <= q_int2_reg;
+        row_next[ROW_COMB1*CIC_W+:CIC_W]         <= i_int2;
+        row_next[(ROW_Q+ROW_COMB1)*CIC_W+:CIC_W] <= q_int2;
         row_next[ROW_COMB2*CIC_W+:CIC_W]         <= i_comb1;
         row_next[(ROW_Q+ROW_COMB2)*CIC_W+:CIC_W] <= q_comb1;
         row_next[ROW_CLIP]                       <= 1'b0;
       end else begin
-        row_next[ROW_COMB1*CIC_W+:CIC_W]         <= i_delay1_reg;
-        row_next[(ROW_Q+ROW_COMB1)*CIC_W+:CIC_W] <= q_delay1_reg;
-        row_next[ROW_COMB2*CIC_W+:CIC_W]         <= i_delay2_reg;
-        row_next[(ROW_Q+ROW_COMB2)*CIC_W+:CIC_W] <= q_delay2_reg;
-        row_next[ROW_CLIP]                       <= clip_reg;
+        row_next[ROW_COMB1*CIC_W+:CIC_W]         <= i_delay1;
+        row_next[(ROW_Q+ROW_COMB1)*CIC_W+:CIC_W] <= q_delay1;
+        row_next[ROW_COMB2*CIC_W+:CIC_W]         <= i_delay2;
+        row_next[(ROW_Q+ROW_COMB2)*CIC_W+:CIC_W] <= q_delay2;
+        row_next[ROW_CLIP]                       <= clip_any;
       end
       i_cic_reg    <= i_comb2;
       q_cic_reg    <= q_comb2;
-      clip_out_reg <= clip_reg;
+      clip_out_reg <= clip_any;
     end
   end
 
