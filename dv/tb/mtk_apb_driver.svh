@@ -7,6 +7,11 @@ class mtk_apb_driver;
   int                max_wait = 64;
   bit                busy;
 
+  // Cycles of the last transfer, counted as by mtk_report::now()
+  longint            setup_cycle;
+  longint            complete_cycle;
+  int                wait_states;
+
   function new(virtual mtk_apb_if vif);
     this.vif = vif;
   endfunction
@@ -36,12 +41,15 @@ class mtk_apb_driver;
     vif.cb.pstrb   <= write ? strb : 4'h0;
     vif.cb.pprot   <= 3'($urandom);
     @(vif.cb);
+    setup_cycle = mtk_report::now();
     vif.cb.penable <= 1'b1;
     waits = 0;
     do begin
       @(vif.cb);
       waits++;
     end while (!vif.cb.pready && waits < max_wait);
+    complete_cycle = mtk_report::now();
+    wait_states    = waits - 1;
     if (!vif.cb.pready) begin
       mtk_report::fail(-1, $sformatf("pready at 0x%04h", addr), "1", "0");
     end

@@ -300,7 +300,8 @@ class mtk_directed_tests;
     bit [31:0] data;
     bit        slverr;
     longint    reset_end;
-    longint    done;
+    longint    write_done;
+    longint    beat_done;
     int        first;
     int        second;
 
@@ -309,25 +310,34 @@ class mtk_directed_tests;
 
     // A write and a beat presented in reset wait and complete after it
     fork
-      reset_ctl.pulse(24);
+      begin
+        reset_ctl.pulse(24);
+        reset_end = mtk_report::now();
+      end
       begin
         reset_ctl.wait_cycles(4);
         fork
-          apb.write(`MTK_REG_IRQ_ENABLE, 32'h6, slverr);
-          source.send(7'd1, 32'h0000_0001);
+          begin
+            apb.write(`MTK_REG_IRQ_ENABLE, 32'h6, slverr);
+            write_done = mtk_report::now();
+          end
+          begin
+            source.send(7'd1, 32'h0000_0001);
+            beat_done = mtk_report::now();
+          end
         join
-        done = mtk_report::now();
       end
     join
-    reset_end = mtk_report::now();
     mtk_report::check_value(-1, "pslverr of a write held over reset", 0, slverr);
-    // The held transfers complete no later than the first edge after the one
-    // that sees rst_n high, never in reset (checked by the bound assertions).
+
+    // The held write is carried out as if its access phase began in the first
+    // cycle after reset (phase 0), so it completes at phase 7. The held beat is
+    // transferred in that first cycle.
     reset_ctl.wait_cycles(2);
-    if (done - reset_end > 1) begin
-      mtk_report::fail(-1, "cycles from reset end to held transfers", "0 or 1",
-                       $sformatf("%0d", done - reset_end));
-    end
+    mtk_report::check_value(-1, "cycles from reset end to a write held over reset", 8,
+                            write_done - reset_end);
+    mtk_report::check_value(-1, "cycles from reset end to a beat held over reset", 1,
+                            beat_done - reset_end);
     expect_read(`MTK_REG_IRQ_ENABLE, 32'h6, 0, "IRQ_ENABLE written across reset");
     expect_read(`MTK_REG_LEVELS, 0, 0, "LEVELS after a beat of a disabled channel");
 
@@ -485,10 +495,18 @@ class mtk_directed_tests;
       source.burst(7'(c), 2000);
       begin
         reset_ctl.wait_cycles(1000);
+        longint cleared;
+        longint span;
         expect_write(channel_addr(c, `MTK_REG_CH_OVR_CNT), 32'h1, 0, "OVR_CNT clear", c);
+        cleared = apb.complete_cycle;
         read_field(channel_addr(c, `MTK_REG_CH_OVR_CNT), count);
-        if (count > 4) begin
-          mtk_report::fail(c, "OVR_CNT just after a clear under overrun", "1 to 4",
+
+        // The read counts the beats transferred from C - 3 of the clear to
+        // C - 4 of the read. One beat a slot finds room.
+        span = apb.complete_cycle - cleared;
+        if (longint'(count) > span || longint'(count) < span - span / `MTK_SLOT_CYCLES - 1) begin
+          mtk_report::fail(c, "OVR_CNT just after a clear under overrun",
+                           $sformatf("%0d to %0d", span - span / `MTK_SLOT_CYCLES - 1, span),
                            $sformatf("%0d", count));
         end
       end

@@ -31,6 +31,7 @@ endclass
 class mtk_reg_model;
 
   localparam longint COUNT_MAX = 64'hFFFF;
+  localparam longint ABORT_MAX = 64'hFF;
 
   int           num_channels;
   longint       value[string][int];
@@ -51,7 +52,11 @@ class mtk_reg_model;
   endfunction
 
   static function bit is_counter(string field);
-    return field == "CRC_CNT" || field == "OVR_CNT" || field == "ABT_CNT";
+    return field == "CRC_CNT" || field == "OVR_CNT";
+  endfunction
+
+  static function bit is_abort(string field);
+    return field.len() > 4 && field.substr(0, 3) == "ABT_";
   endfunction
 
   function longint get(string field, int channel);
@@ -75,6 +80,8 @@ class mtk_reg_model;
     next = get(field, channel) + delta;
     if (is_counter(field) && next > COUNT_MAX) begin
       next = COUNT_MAX;
+    end else if (is_abort(field) && next > ABORT_MAX) begin
+      next = ABORT_MAX;
     end else if (field == "FRAMES_OUT" || field == "FRAMES_LOST") begin
       next &= 64'hFFFF_FFFF;
     end
@@ -164,7 +171,8 @@ endclass
 class mtk_reg_tests extends mtk_directed_tests;
 
   localparam int PEND_FIELDS = 3;
-  localparam int CNT_FIELDS  = 3;
+  localparam int CNT_FIELDS  = 6;
+  localparam int CNT_REGS    = 3;
   localparam int CUT_SYMBOLS = 150;
 
   mtk_reg_model model;
@@ -214,11 +222,27 @@ class mtk_reg_tests extends mtk_directed_tests;
     return 16'(`MTK_REG_FRAME_PEND + 16 * source_index + 4 * word);
   endfunction
 
+  // Counter fields, with ABT_CNT split by abort reason
   static function string cnt_name(int index);
     case (index)
       0:       return "CRC_CNT";
       1:       return "OVR_CNT";
-      default: return "ABT_CNT";
+      2:       return "ABT_LENGTH";
+      3:       return "ABT_TIMEOUT";
+      4:       return "ABT_SLIP";
+      default: return "ABT_CLEAR";
+    endcase
+  endfunction
+
+  static function int cnt_register(int index);
+    return (index < 2) ? index : 2;
+  endfunction
+
+  static function bit [4:0] register_offset(int register_index);
+    case (register_index)
+      0:       return `MTK_REG_CH_CRC_CNT;
+      1:       return `MTK_REG_CH_OVR_CNT;
+      default: return `MTK_REG_CH_ABT_CNT;
     endcase
   endfunction
 
@@ -230,9 +254,17 @@ class mtk_reg_tests extends mtk_directed_tests;
     endcase
   endfunction
 
-  // Counter that an abort of the given reason raises
+  // Bits of a field in its register
+  static function bit [31:0] cnt_value(int index, bit [31:0] data);
+    if (index < 2) begin
+      return data[15:0];
+    end
+    return (data >> (8 * (index - 2))) & 32'hFF;
+  endfunction
+
+  // Field of ABT_CNT that an abort of the given reason raises
   static function string abort_field(string reason);
-    return "ABT_CNT";
+    return {"ABT_", reason};
   endfunction
 
   function longint global_beat(int channel, longint channel_beat);
@@ -358,7 +390,7 @@ class mtk_reg_tests extends mtk_directed_tests;
   // Windows are in global input beats and hold the receiver delay of 4.5
   // symbols, one symbol either way, the slot pipeline and the 256 clocks to
   // the last output word.
-  function void plan_frames(int dropped_frame, longint release_beat);
+  function void plan_frames(int dropped_frame, longint release_beat, int slipped_frame = -1);
     int     n;
     n = channels.size();
     foreach (env.scoreboard.sent[index]) begin
@@ -405,7 +437,11 @@ class mtk_reg_tests extends mtk_directed_tests;
         end
       end
 
-      if (cut_first.exists(c) && cut_first[c] > found_last && cut_first[c] < end_first) begin
+      if (order == slipped_frame) begin
+        model.add(abort_field("SLIP"), c, found_last, end_last);
+        model.add("FRAMES_LOST", -1, found_last, end_last);
+      end else if (cut_first.exists(c) && cut_first[c] > found_last && cut_first[c] < end_first)
+      begin
         env.scoreboard.absent_mark(index);
         model.add(abort_field("TIMEOUT"), c, cut_first[c],
                   cut_first[c] + global_beat(c, CUT_SYMBOLS * spb) - global_beat(c, 0));
@@ -453,7 +489,7 @@ class mtk_reg_tests extends mtk_directed_tests;
   task checkpoint(bit act, string where);
     longint    first;
     longint    last;
-    bit [31:0] counts[int][CNT_FIELDS];
+    bit [31:0] counts[int][CNT_REGS];
     bit [31:0] pend[PEND_FIELDS][4];
     bit [31:0] irq_status;
     bit [31:0] frames_out;
@@ -464,8 +500,8 @@ class mtk_reg_tests extends mtk_directed_tests;
 
     first = source.beats_sent;
     foreach (channels[k]) begin
-      for (int f = 0; f < CNT_FIELDS; f++) begin
-        read_field(channel_addr(channels[k], cnt_offset(cnt_name(f))), counts[channels[k]][f]);
+      for (int r = 0; r < CNT_REGS; r++) begin
+        read_field(channel_addr(channels[k], register_offset(r)), counts[channels[k]][r]);
       end
     end
     for (int s = 0; s < PEND_FIELDS; s++) begin
@@ -484,8 +520,8 @@ class mtk_reg_tests extends mtk_directed_tests;
     foreach (channels[k]) begin
       for (int f = 0; f < CNT_FIELDS; f++) begin
         if (!model.is_open(cnt_name(f), channels[k])) begin
-          compare(channels[k], {cnt_name(f), " ", where},
-                                  model.get(cnt_name(f), channels[k]), counts[channels[k]][f]);
+          compare(channels[k], {cnt_name(f), " ", where}, model.get(cnt_name(f), channels[k]),
+                  cnt_value(f, counts[channels[k]][cnt_register(f)]));
         end
       end
     end
@@ -534,7 +570,7 @@ class mtk_reg_tests extends mtk_directed_tests;
       c = channels[$urandom_range(channels.size() - 1)];
       f = $urandom_range(CNT_FIELDS - 1);
       model.advance(source.beats_sent, source.beats_sent + 4);
-      if (!model.is_open(cnt_name(f), c)) begin
+      if (f < 2 && !model.is_open(cnt_name(f), c)) begin
         data    = $urandom;
         data[0] = 1'b1;
         expect_write(channel_addr(c, cnt_offset(cnt_name(f))), data, 0,
@@ -543,6 +579,8 @@ class mtk_reg_tests extends mtk_directed_tests;
         model.cleared++;
         expect_read(channel_addr(c, cnt_offset(cnt_name(f))), 0, 0,
                     {cnt_name(f), " after clear ", where}, c);
+      end else if (f >= 2) begin
+        abort_clear(c, where);
       end
     end
     if ($urandom_range(2) != 0) begin
@@ -565,6 +603,32 @@ class mtk_reg_tests extends mtk_directed_tests;
     end
   endtask
 
+  // Clears the fields of ABT_CNT whose bit 8k is set under strobe k
+  task abort_clear(int c, string where);
+    bit [31:0] data;
+    bit [3:0]  strb;
+    bit [31:0] expected;
+    data = $urandom;
+    strb = 4'($urandom);
+    for (int k = 0; k < 4; k++) begin
+      if (model.is_open(cnt_name(2 + k), c)) begin
+        data[8*k] = 1'b0;
+      end
+    end
+    expect_write(channel_addr(c, `MTK_REG_CH_ABT_CNT), data, 0, {"ABT_CNT clear ", where}, c,
+                 strb);
+    expected = 0;
+    for (int k = 0; k < 4; k++) begin
+      if (data[8*k] && strb[k]) begin
+        model.set(cnt_name(2 + k), c, 0);
+        model.cleared++;
+      end
+      expected |= 32'(model.get(cnt_name(2 + k), c)) << (8 * k);
+    end
+    expect_read(channel_addr(c, `MTK_REG_CH_ABT_CNT), expected, 0,
+                {"ABT_CNT after clear ", where}, c);
+  endtask
+
   task check_irq_model(string where);
     reset_ctl.wait_cycles(3);
     model.advance(source.beats_sent, source.beats_sent + 1);
@@ -578,9 +642,10 @@ class mtk_reg_tests extends mtk_directed_tests;
   // Frame counters over a stimulus folder
   // ==========================================================================
   // VARIANT selects what the test adds to the folder: nothing, a cut of the
-  // second frame of channels 0 and 2 (squelch lost, abort by timeout), or a
+  // second frame of channels 0 and 2 (squelch lost, abort by timeout), a
   // stalled sink with channel 1 off (frame 2 of channel 0 finds both pages
-  // taken).
+  // taken), or the second frame of every channel taken as slipped, for a
+  // folder that turns its carrier phase by two cycles.
   task frame_counters(string variant);
     string  stim_dir;
     longint spacing;
@@ -641,7 +706,7 @@ class mtk_reg_tests extends mtk_directed_tests;
       env.sink.stall_at  = mtk_report::now();
       env.sink.stall_len = 64'h7FFF_FFFF_FFFF;
     end
-    plan_frames(dropped_frame, release_beat);
+    plan_frames(dropped_frame, release_beat, (variant == "slip") ? 1 : -1);
 
     model.irq_enable = 3'h7;
     expect_write(`MTK_REG_IRQ_ENABLE, 32'h7, 0, "IRQ_ENABLE");
@@ -677,10 +742,14 @@ class mtk_reg_tests extends mtk_directed_tests;
                                 "cleared, %0d events"}, model.checkpoints, model.compared,
                                model.nonzero, model.cleared, model.events.size()));
     foreach (channels[k]) begin
-      mtk_report::note($sformatf("channel %0d at the end: CRC_CNT %0d OVR_CNT %0d ABT_CNT %0d",
-                                 channels[k], model.get("CRC_CNT", channels[k]),
+      mtk_report::note($sformatf({"channel %0d at the end: CRC_CNT %0d OVR_CNT %0d ABT_CNT ",
+                                  "length %0d timeout %0d slip %0d clear %0d"}, channels[k],
+                                 model.get("CRC_CNT", channels[k]),
                                  model.get("OVR_CNT", channels[k]),
-                                 model.get("ABT_CNT", channels[k])));
+                                 model.get("ABT_LENGTH", channels[k]),
+                                 model.get("ABT_TIMEOUT", channels[k]),
+                                 model.get("ABT_SLIP", channels[k]),
+                                 model.get("ABT_CLEAR", channels[k])));
     end
     mtk_report::note($sformatf("FRAMES_OUT %0d FRAMES_LOST %0d", model.get("FRAMES_OUT", -1),
                                model.get("FRAMES_LOST", -1)));
@@ -696,9 +765,9 @@ class mtk_reg_tests extends mtk_directed_tests;
       if (rank.exists(c)) begin
         continue;
       end
-      for (int f = 0; f < CNT_FIELDS; f++) begin
-        expect_read(channel_addr(c, cnt_offset(cnt_name(f))), 0, 0,
-                    {cnt_name(f), " of a channel without traffic"}, c);
+      for (int r = 0; r < CNT_REGS; r++) begin
+        expect_read(channel_addr(c, register_offset(r)), 0, 0,
+                    "counter of a channel without traffic", c);
       end
     end
   endtask
@@ -744,20 +813,20 @@ class mtk_reg_tests extends mtk_directed_tests;
     previous_setup = -1;
     repeat (24) begin
       read_field(`MTK_REG_LEVELS, levels);
-      setup = reset_ctl.cycle() - 1;
+      setup = apb.complete_cycle - 2;
       if (previous_level >= 0 && levels[8:0] < previous_level) begin
         drops.push_back(setup);
       end
       if (previous_level >= 0 && (levels[8:0] + 1 < previous_level || levels[8:0] >
                                   previous_level)) begin
-        mtk_report::fail(-1, "LEVELS change between reads 2 clocks apart", "0 or -1",
+        mtk_report::fail(-1, "LEVELS change between back-to-back reads", "0 or -1",
                          $sformatf("%0d", int'(levels[8:0]) - previous_level));
       end
       previous_level = levels[8:0];
       previous_setup = setup;
     end
     if (drops.size() < 2) begin
-      mtk_report::fail(-1, "FIFO departures seen in 48 clocks", ">= 2",
+      mtk_report::fail(-1, "FIFO departures seen in 24 reads", ">= 2",
                        $sformatf("%0d", drops.size()));
       period_base = reset_ctl.cycle();
       return;
@@ -778,21 +847,21 @@ class mtk_reg_tests extends mtk_directed_tests;
   endfunction
 
   // Beats of the pattern until pattern_stop, one period at a time. The first
-  // two periods top the FIFO up with filler beats.
+  // three periods top the FIFO up with filler beats.
   task run_pattern();
     longint base;
     int     next_channel;
     base         = period_start(reset_ctl.cycle()) + 2 * `MTK_SLOT_CYCLES;
     next_channel = 0;
     while (!pattern_stop) begin
-      if (pattern_periods < 2) begin
+      if (pattern_periods < 3) begin
         for (int t = FILL_AT; t <= OVERRUN_LAST; t++) begin
           send_at(base + t, filler);
         end
       end else begin
         send_at(base + FILL_AT, filler);
       end
-      if (pattern_periods >= 2 && !quiet_period(base)) begin
+      if (pattern_periods >= 3 && !quiet_period(base)) begin
         for (int t = OVERRUN_FIRST; t <= OVERRUN_LAST; t++) begin
           int c;
           next_channel = (next_channel + 1) % overrun_channels.size();
@@ -815,7 +884,7 @@ class mtk_reg_tests extends mtk_directed_tests;
     longint base;
     forever begin
       base = period_start(reset_ctl.cycle());
-      if (pattern_periods >= 3 && quiet_period(base) && reset_ctl.cycle() == base + ACCESS_AT - 1)
+      if (pattern_periods >= 4 && quiet_period(base) && reset_ctl.cycle() == base + ACCESS_AT - 1)
       begin
         return;
       end
@@ -1012,6 +1081,951 @@ class mtk_reg_tests extends mtk_directed_tests;
   endtask
 
   // ==========================================================================
+  // Slot phase and access timing
+  // ==========================================================================
+  localparam int OP_FIRST       = 5;
+  localparam int OP_SECOND      = 13;
+  localparam int MAX_WAIT_STATE = 9;
+
+  longint reset_end;
+  int     accesses_timed;
+  int     longest_wait;
+  int     wait_count[int];
+
+  // Reset pulse whose end starts the slot phase count
+  task restart(int length = 2);
+    reset_ctl.pulse(length);
+    reset_end = mtk_report::now();
+  endtask
+
+  // Phase of the cycle that ends at the given edge
+  function int phase_of(longint at);
+    longint offset;
+    offset = at - reset_end - 1;
+    return int'(((offset % `MTK_SLOT_CYCLES) + `MTK_SLOT_CYCLES) % `MTK_SLOT_CYCLES);
+  endfunction
+
+  // Completion edge of an access whose access phase begins in the cycle that
+  // ends at edge ACCESS
+  function longint completion_of(longint access);
+    longint op;
+    op = access;
+    while (phase_of(op) != OP_FIRST && phase_of(op) != OP_SECOND) begin
+      op++;
+    end
+    return op + 2;
+  endfunction
+
+  function void check_timing(string what);
+    longint expected;
+    expected = completion_of(apb.setup_cycle + 1);
+    accesses_timed++;
+    wait_count[apb.wait_states]++;
+    if (apb.wait_states > longest_wait) begin
+      longest_wait = apb.wait_states;
+    end
+    if (apb.complete_cycle != expected) begin
+      mtk_report::fail(-1, $sformatf("completion cycle of %s, access phase from phase %0d", what,
+                                     phase_of(apb.setup_cycle + 1)),
+                       $sformatf("%0d (phase %0d)", expected, phase_of(expected)),
+                       $sformatf("%0d (phase %0d)", apb.complete_cycle,
+                                 phase_of(apb.complete_cycle)));
+    end
+    if (apb.wait_states > MAX_WAIT_STATE) begin
+      mtk_report::fail(-1, {"wait states of ", what}, "<= 9", $sformatf("%0d", apb.wait_states));
+    end
+  endfunction
+
+  task timed_check_read(bit [15:0] addr, bit [31:0] expected, bit [31:0] mask, string what,
+                        int channel = -1, bit slverr_expected = 1'b0);
+    bit [31:0] data;
+    bit        slverr;
+    apb.read(addr, data, slverr);
+    check_timing(what);
+    mtk_report::check_value(channel, $sformatf("%s read at 0x%04h", what, addr), expected & mask,
+                            data & mask);
+    mtk_report::check_value(channel, $sformatf("%s pslverr at 0x%04h", what, addr),
+                            slverr_expected, slverr);
+  endtask
+
+  task timed_write_ok(bit [15:0] addr, bit [31:0] data, bit [3:0] strb, string what,
+                      bit slverr_expected = 1'b0);
+    bit slverr;
+    apb.write(addr, data, slverr, strb);
+    check_timing(what);
+    mtk_report::check_value(-1, $sformatf("%s pslverr at 0x%04h", what, addr), slverr_expected,
+                            slverr);
+  endtask
+
+  // Waits until the edge before the given one, so that a drive made next is
+  // sampled at that edge
+  task wait_edge_before(longint at);
+    while (mtk_report::now() < at - 1) begin
+      reset_ctl.wait_cycles(1);
+    end
+  endtask
+
+  // Next edge that ends a cycle of the given phase, at or after FROM
+  function longint next_phase(longint from, int phase);
+    longint at;
+    at = from;
+    while (phase_of(at) != phase) begin
+      at++;
+    end
+    return at;
+  endfunction
+
+  // ==========================================================================
+  // Overrun on every beat, counted to the cycle
+  // ==========================================================================
+  // Each slot carries a filler beat at phase 1, which takes the place that the
+  // departure at phase 0 freed, and overrun beats at phases 2 to 15, which all
+  // meet a full FIFO. A read or clear with completion cycle C covers the
+  // overruns of beats transferred up to C - 4. Phase 0 carries no beat, because
+  // the datasheet does not say whether a beat that arrives while another leaves
+  // meets a full FIFO.
+  localparam int RECENT_KEPT = 32;
+
+  longint ovr_total[int];
+  longint ovr_recent[int][$];
+  longint ovr_base[int];
+  longint pend_set_base[int];
+  longint pend_clear_base[int];
+  bit     every_active;
+  bit     every_stop;
+  longint every_slots;
+
+  function void log_overrun(int c, longint at);
+    ovr_total[c]++;
+    ovr_recent[c].push_back(at);
+    if (ovr_recent[c].size() > RECENT_KEPT) begin
+      void'(ovr_recent[c].pop_front());
+    end
+  endfunction
+
+  // Overruns of beats transferred up to the given edge, which must be recent
+  function longint overruns_until(int c, longint at);
+    longint count;
+    count = ovr_total[c];
+    foreach (ovr_recent[c][k]) begin
+      if (ovr_recent[c][k] > at) begin
+        count--;
+      end
+    end
+    return count;
+  endfunction
+
+  function longint expected_count(int c, longint complete);
+    longint count;
+    count = overruns_until(c, complete - 4) - ovr_base[c];
+    return (count > 64'hFFFF) ? 64'hFFFF : count;
+  endfunction
+
+  task every_beat_pattern();
+    longint base;
+    int     next_channel;
+    int     slot;
+    base         = next_phase(mtk_report::now() + 2, 0);
+    next_channel = 0;
+    slot         = 0;
+    while (!every_stop) begin
+      for (int p = 1; p < `MTK_SLOT_CYCLES; p++) begin
+        int c;
+        if (p == 1 || slot < 2) begin
+          c = filler;
+        end else if (every_active) begin
+          next_channel = (next_channel + 1) % overrun_channels.size();
+          c = overrun_channels[next_channel];
+        end else begin
+          continue;
+        end
+        wait_edge_before(base + p);
+        source.send(7'(c), 32'h0);
+        if (mtk_report::now() != base + p) begin
+          mtk_report::fail(c, "transfer at of a pattern beat", $sformatf("%0d", base + p),
+                           $sformatf("%0d", mtk_report::now()));
+        end
+        if (c != filler) begin
+          log_overrun(c, base + p);
+          overrun_beats++;
+        end
+      end
+      source.idle(1);
+      slot++;
+      every_slots++;
+      base += `MTK_SLOT_CYCLES;
+    end
+  endtask
+
+  // A pending bit is certain where no overrun falls near the op cycles of its
+  // last clear and of the read, which the datasheet does not time to the cycle
+  function int pend_expected(int c, longint complete);
+    longint op;
+    op = complete - 2;
+    if (overruns_until(c, op - 4) - pend_set_base[c] > 0) begin
+      return 1;
+    end
+    if (overruns_until(c, op + 1) - pend_clear_base[c] == 0) begin
+      return 0;
+    end
+    return -1;
+  endfunction
+
+  task every_access(bit allow_clears);
+    int        c;
+    int        choice;
+    bit [31:0] data;
+    bit        slverr;
+    bit [31:0] expected;
+    bit [31:0] mask;
+    bit [3:0]  strb;
+
+    c      = overrun_channels[$urandom_range(overrun_channels.size() - 1)];
+    choice = $urandom_range(9);
+    if (!allow_clears && (choice == 3 || choice == 7)) begin
+      choice = 0;
+    end
+    case (choice)
+      0, 1, 2: begin
+        apb.read(channel_addr(c, `MTK_REG_CH_OVR_CNT), data, slverr);
+        check_timing("OVR_CNT read");
+        mtk_report::check_value(c, $sformatf("OVR_CNT read completing at %0d", apb.complete_cycle),
+                                expected_count(c, apb.complete_cycle), data);
+      end
+      3: begin
+        data    = $urandom;
+        data[0] = 1'b1;
+        strb    = 4'h1 | 4'($urandom);
+        apb.write(channel_addr(c, `MTK_REG_CH_OVR_CNT), data, slverr, strb);
+        check_timing("OVR_CNT clear");
+        ovr_base[c] = overruns_until(c, apb.complete_cycle - 4);
+      end
+      4: begin
+        data    = $urandom;
+        strb    = 4'($urandom);
+        if (strb[0]) begin
+          data[0] = 1'b0;
+        end
+        apb.write(channel_addr(c, `MTK_REG_CH_OVR_CNT), data, slverr, strb);
+        check_timing("OVR_CNT write without clear");
+      end
+      5: begin
+        timed_check_read(`MTK_REG_LEVELS, `MTK_FIFO_DEPTH, 32'h0000_01FF,
+                         "LEVELS with the FIFO full");
+      end
+      6: begin
+        apb.read(16'(`MTK_REG_OVR_PEND + 4 * (c / 32)), data, slverr);
+        check_timing("OVR_PEND read");
+        expected = 0;
+        mask     = 0;
+        for (int k = 0; k < 32; k++) begin
+          int state;
+          if (32 * (c / 32) + k >= num_channels) begin
+            mask[k] = 1'b1;
+            continue;
+          end
+          state = pend_expected(32 * (c / 32) + k, apb.complete_cycle);
+          if (state >= 0) begin
+            mask[k]     = 1'b1;
+            expected[k] = state[0];
+          end
+        end
+        mtk_report::check_value(-1, $sformatf("OVR_PEND%0d under overrun", c / 32),
+                                expected & mask, data & mask);
+      end
+      7: begin
+        apb.write(16'(`MTK_REG_OVR_PEND + 4 * (c / 32)), 32'(1) << (c % 32), slverr);
+        check_timing("OVR_PEND clear");
+        pend_set_base[c]   = overruns_until(c, apb.complete_cycle - 2 - 1);
+        pend_clear_base[c] = overruns_until(c, apb.complete_cycle - 2 - 4);
+      end
+      8: begin
+        apb.read(channel_addr(filler, `MTK_REG_CH_OVR_CNT), data, slverr);
+        check_timing("OVR_CNT read of the filler");
+        mtk_report::check_value(filler, "OVR_CNT of the filler channel",
+                                expected_count(filler, apb.complete_cycle), data);
+      end
+      default: begin
+        int other;
+        other = random_channel();
+        apb.read(channel_addr(other, `MTK_REG_CH_OVR_CNT), data, slverr);
+        check_timing("OVR_CNT read of any channel");
+        mtk_report::check_value(other, "OVR_CNT of any channel",
+                                expected_count(other, apb.complete_cycle), data);
+      end
+    endcase
+    if (slverr) begin
+      mtk_report::fail(c, "pslverr of an access under overrun", "0", "1");
+    end
+  endtask
+
+  // Every channel, with no overrun beat in flight
+  task every_bulk_check(string where);
+    bit [31:0] data;
+    bit [31:0] expected;
+    bit        saved;
+    saved        = every_active;
+    every_active = 1'b0;
+    reset_ctl.wait_cycles(2 * `MTK_SLOT_CYCLES);
+    for (int c = 0; c < num_channels; c++) begin
+      apb.read_ok(channel_addr(c, `MTK_REG_CH_OVR_CNT), data);
+      check_timing("OVR_CNT read");
+      mtk_report::check_value(c, {"OVR_CNT ", where}, expected_count(c, apb.complete_cycle), data);
+    end
+    for (int w = 0; w < words_used(); w++) begin
+      apb.read_ok(16'(`MTK_REG_OVR_PEND + 4 * w), data);
+      check_timing("OVR_PEND read");
+      expected = 0;
+      for (int k = 0; k < 32 && 32 * w + k < num_channels; k++) begin
+        expected[k] = pend_expected(32 * w + k, apb.complete_cycle) == 1;
+      end
+      mtk_report::check_value(-1, $sformatf("OVR_PEND%0d %s", w, where), expected, data);
+    end
+    every_active = saved;
+  endtask
+
+  task overrun_every_beat();
+    bit [31:0] data;
+    int        single;
+    int        previous;
+    int        level;
+    longint    op;
+
+    restart();
+    filler = random_channel();
+    single = (filler + 1 + $urandom_range(num_channels - 2)) % num_channels;
+    for (int c = 0; c < num_channels; c++) begin
+      timed_write_ok(channel_addr(c, `MTK_REG_CH_CFG), cfg_word(1, 0), 4'hF, "CFG enable");
+      ovr_total[c]       = 0;
+      ovr_base[c]        = 0;
+      pend_set_base[c]   = 0;
+      pend_clear_base[c] = 0;
+    end
+    timed_write_ok(`MTK_REG_IRQ_ENABLE, 32'h4, 4'hF, "IRQ_ENABLE");
+
+    // Full FIFO, then one departure per slot at phase 0, seen by reads whose
+    // op cycles fall at phases 5 and 13
+    source.burst(7'(filler), 300);
+    previous = -1;
+    repeat (12) begin
+      apb.read_ok(`MTK_REG_LEVELS, data);
+      check_timing("LEVELS read");
+      op    = apb.complete_cycle - 2;
+      level = data[8:0];
+      if (previous >= 0) begin
+        mtk_report::check_value(-1, $sformatf("FIFO level change up to the op cycle at phase %0d",
+                                              phase_of(op)), (phase_of(op) == OP_FIRST) ? -1 : 0,
+                                level - previous);
+      end
+      previous = level;
+    end
+
+    // The filler overruns while it fills and tops up. Its count is read
+    // loosely and cleared, and it never overruns again.
+    overrun_channels.delete();
+    overrun_channels.push_back(single);
+    every_active = 1'b0;
+    every_stop   = 1'b0;
+    fork
+      every_beat_pattern();
+    join_none
+    reset_ctl.wait_cycles(4 * `MTK_SLOT_CYCLES);
+    apb.read_ok(channel_addr(filler, `MTK_REG_CH_OVR_CNT), data);
+    if (data < 20 || data > 80) begin
+      mtk_report::fail(filler, "OVR_CNT of the filler after the fill", "20 to 80",
+                       $sformatf("%0d", data));
+    end
+    apb.write_ok(channel_addr(filler, `MTK_REG_CH_OVR_CNT), 32'h1);
+    apb.write_ok(16'(`MTK_REG_OVR_PEND + 4 * (filler / 32)), 32'(1) << (filler % 32));
+    every_bulk_check("after the fill");
+
+    // One channel, a long burst
+    every_active = 1'b1;
+    repeat (600) begin
+      every_access(1'b1);
+    end
+    every_bulk_check("after overruns of one channel");
+
+    // Every other channel in turn
+    overrun_channels.delete();
+    for (int c = 0; c < num_channels; c++) begin
+      if (c != filler) begin
+        overrun_channels.push_back(c);
+      end
+    end
+    repeat (1500) begin
+      every_access(1'b1);
+    end
+    every_bulk_check("after overruns of every channel");
+
+    // One channel to saturation, read throughout, then cleared
+    overrun_channels.delete();
+    overrun_channels.push_back(single);
+    while (expected_count(single, mtk_report::now()) < 64'hFFFF) begin
+      every_access(1'b0);
+    end
+    repeat (200) begin
+      every_access(1'b0);
+    end
+    every_bulk_check("at saturation");
+    repeat (400) begin
+      every_access(1'b1);
+    end
+
+    every_stop = 1'b1;
+    reset_ctl.wait_cycles(2 * `MTK_SLOT_CYCLES);
+    wait_fifo_empty();
+    every_bulk_check("after the traffic");
+    mtk_report::note($sformatf({"overrun_every_beat: %0d overrun beats in %0d slots, %0d ",
+                                "accesses, longest wait %0d"}, overrun_beats, every_slots,
+                               accesses_timed, longest_wait));
+  endtask
+
+  // ==========================================================================
+  // Reset in mid-access
+  // ==========================================================================
+  // The reset falls at each cycle of an access, from its setup phase to its
+  // completion. The access is carried out once after reset, completing at
+  // phase 7, and an access set up in the first cycle after reset completes
+  // at the same phase.
+  task reset_mid_access();
+    bit [31:0] data;
+    bit        slverr;
+    bit [31:0] value;
+    longint    setup;
+    longint    complete;
+    int        span;
+
+    restart();
+    for (int trial = 0; trial < 48; trial++) begin
+      int  offset;
+      bit  is_write;
+      int  length;
+      int  c;
+      c        = random_channel();
+      is_write = trial % 2 == 0;
+      length   = 1 + $urandom_range(4);
+      value    = 32'($urandom_range(1, 7));
+
+      // A known value before, so that the reset is seen
+      timed_write_ok(`MTK_REG_IRQ_ENABLE, 32'(7 - value[2:0]) | 32'h1, 4'hF, "IRQ_ENABLE");
+      if (trial % 4 < 2) begin
+        timed_write_ok(channel_addr(c, `MTK_REG_CH_CFG), cfg_word(0, 2), 4'hF, "CFG");
+      end
+
+      // Access started at a random phase, reset after OFFSET edges
+      reset_ctl.wait_cycles($urandom_range(15));
+      setup  = mtk_report::now() + 1;
+      span   = int'(completion_of(setup + 1) - setup);
+      offset = 1 + trial / 2 % span;
+      fork
+        begin
+          if (trial % 4 < 2) begin
+            if (is_write) begin
+              apb.write(channel_addr(c, `MTK_REG_CH_CFG), cfg_word(1, 1), slverr);
+            end else begin
+              apb.read(channel_addr(c, `MTK_REG_CH_CFG), data, slverr);
+            end
+          end else if (is_write) begin
+            apb.write(`MTK_REG_IRQ_ENABLE, value, slverr);
+          end else begin
+            apb.read(`MTK_REG_IRQ_ENABLE, data, slverr);
+          end
+          complete = mtk_report::now();
+        end
+        begin
+          reset_ctl.wait_cycles(offset - 1);
+          restart(length);
+        end
+      join
+      mtk_report::check_value(-1, "pslverr of an access held over reset", 0, slverr);
+
+      // Carried out as if its access phase began in the first cycle after reset
+      if (complete != reset_end + 8) begin
+        mtk_report::fail(c, $sformatf("completion of an access reset %0d edges after setup",
+                                      offset), $sformatf("%0d (phase 7)", reset_end + 8),
+                         $sformatf("%0d", complete));
+      end
+      if (trial % 4 < 2) begin
+        if (!is_write) begin
+          mtk_report::check_value(c, "CFG read held over reset", `MTK_CFG_RESET, data);
+        end
+        timed_check_read(channel_addr(c, `MTK_REG_CH_CFG), is_write ? cfg_word(1, 1) :
+                         `MTK_CFG_RESET, 32'hFFFF_FFFF, "CFG after reset", c);
+        timed_check_read(channel_addr(c, `MTK_REG_CH_STATUS), is_write ? 32'h30 : 32'h00,
+                         32'h0000_0078, "STATUS after reset", c);
+      end else begin
+        if (!is_write) begin
+          mtk_report::check_value(-1, "IRQ_ENABLE read held over reset", 0, data);
+        end
+        timed_check_read(`MTK_REG_IRQ_ENABLE, is_write ? value : 32'h0, 32'hFFFF_FFFF,
+                         "IRQ_ENABLE after reset");
+      end
+
+      // A new access in the first cycle after a reset
+      restart(length);
+      timed_check_read(`MTK_REG_IRQ_ENABLE, 0, 32'hFFFF_FFFF, "IRQ_ENABLE first after reset");
+      if (apb.complete_cycle != reset_end + 8) begin
+        mtk_report::fail(-1, "completion of an access set up in the first cycle after reset",
+                         $sformatf("%0d", reset_end + 8), $sformatf("%0d", apb.complete_cycle));
+      end
+      restart(length);
+      fork
+        timed_write_ok(`MTK_REG_IRQ_ENABLE, value, 4'hF, "IRQ_ENABLE first after reset");
+        source.send(7'(c), 32'h1);
+      join
+      timed_check_read(`MTK_REG_IRQ_ENABLE, value, 32'hFFFF_FFFF, "IRQ_ENABLE written first");
+      timed_check_read(`MTK_REG_LEVELS, 0, 32'h0000_01FF, "LEVELS after a beat of a disabled channel");
+    end
+    mtk_report::note($sformatf("reset_mid_access: %0d accesses timed, longest wait %0d",
+                               accesses_timed, longest_wait));
+  endtask
+
+  // ==========================================================================
+  // APB at full rate during traffic
+  // ==========================================================================
+  // Back-to-back accesses of every kind while a stimulus folder plays. Every
+  // read is compared with the register model, except fields whose next change
+  // may fall inside the access, and every access must complete in the cycle
+  // that its start phase gives.
+  bit [31:0] cfg_model[int];
+
+  task full_rate_access();
+    int        choice;
+    int        c;
+    int        s;
+    int        w;
+    longint    first;
+    bit [31:0] data;
+    bit        slverr;
+    bit [31:0] mask;
+    bit [31:0] expected;
+    bit [2:0]  status;
+    bit [15:0] addr;
+
+    c      = (random_channel() % 4 == 0) ? random_channel() :
+        channels[$urandom_range(channels.size() - 1)];
+    if (!cfg_model.exists(c)) begin
+      cfg_model[c] = `MTK_CFG_RESET;
+    end
+    choice = $urandom_range(11);
+    first  = source.beats_sent;
+    case (choice)
+      0: begin
+        case ($urandom_range(2))
+          0:       timed_check_read(`MTK_REG_ID, `MTK_ID_VALUE, 32'hFFFF_FFFF, "ID");
+          1:       timed_check_read(`MTK_REG_VERSION, `MTK_VERSION_VALUE, 32'hFFFF_FFFF, "VERSION");
+          default: timed_check_read(`MTK_REG_PARAM, 32'(num_channels & 8'hFF), 32'hFF, "PARAM");
+        endcase
+      end
+      1: begin
+        data = $urandom;
+        timed_write_ok(`MTK_REG_IRQ_ENABLE, data, 4'hF, "IRQ_ENABLE");
+        model.irq_enable = data[2:0];
+        timed_check_read(`MTK_REG_IRQ_ENABLE, 32'(model.irq_enable), 32'hFFFF_FFFF, "IRQ_ENABLE");
+      end
+      2: timed_check_read(channel_addr(c, `MTK_REG_CH_CFG), cfg_model[c], 32'hFFFF_FFFF, "CFG", c);
+      3: begin
+        // Only CRC_DROP changes on a channel with traffic, which no clean frame sees
+        if (rank.exists(c)) begin
+          data = cfg_model[c] ^ (32'($urandom_range(1)) << `MTK_CFG_CRC_DROP);
+        end else begin
+          data    = $urandom & CFG_MASK;
+          data[0] = 1'b0;
+          if (data[2:1] == 2'd3) begin
+            data[2:1] = 2'd1;
+          end
+        end
+        timed_write_ok(channel_addr(c, `MTK_REG_CH_CFG), data, 4'hF, "CFG");
+        cfg_model[c] = data;
+        crc_drop[c]  = data[`MTK_CFG_CRC_DROP];
+      end
+      4: begin
+        expected = rank.exists(c) ? (32'(cfg_model[c][`MTK_CFG_RATE]) << 5) | 32'h10 : 32'h0;
+        timed_check_read(channel_addr(c, `MTK_REG_CH_STATUS), expected, 32'h0000_0078, "STATUS",
+                         c);
+      end
+      5: begin
+        int r;
+        r = $urandom_range(CNT_REGS - 1);
+        apb.read(channel_addr(c, register_offset(r)), data, slverr);
+        check_timing("counter read");
+        model.advance(first, source.beats_sent + 1);
+        for (int f = 0; f < CNT_FIELDS; f++) begin
+          if (cnt_register(f) == r && !model.is_open(cnt_name(f), c)) begin
+            compare(c, {cnt_name(f), " at full rate"}, model.get(cnt_name(f), c),
+                    cnt_value(f, data));
+          end
+        end
+      end
+      6, 7: begin
+        s = $urandom_range(PEND_FIELDS - 1);
+        w = c / 32;
+        apb.read(pend_addr(s, w), data, slverr);
+        check_timing("pending word read");
+        model.advance(first, source.beats_sent + 1);
+        mask = ~model.open_mask(pend_name(s), w);
+        compare(-1, $sformatf("%s%0d at full rate", pend_name(s), w),
+                model.pending_word(pend_name(s), w) & mask, data & mask);
+      end
+      8: begin
+        s = $urandom_range(PEND_FIELDS - 1);
+        w = c / 32;
+        model.advance(first, source.beats_sent + 8);
+        mask = $urandom & ~model.open_mask(pend_name(s), w);
+        timed_write_ok(pend_addr(s, w), mask, 4'hF, "pending word clear");
+        for (int k = 0; k < 32; k++) begin
+          if (mask[k] && 32 * w + k < num_channels) begin
+            model.set(pend_name(s), 32 * w + k, 0);
+          end
+        end
+      end
+      9: begin
+        apb.read(`MTK_REG_IRQ_STATUS, data, slverr);
+        check_timing("IRQ_STATUS read");
+        model.advance(first, source.beats_sent + 1);
+        status = model.status();
+        for (int k = 0; k < PEND_FIELDS; k++) begin
+          if (!model.any_open(pend_name(k))) begin
+            compare(-1, $sformatf("IRQ_STATUS bit %0d at full rate", k), status[k], data[k]);
+          end
+        end
+      end
+      10: begin
+        case ($urandom_range(2))
+          0: begin
+            apb.read(`MTK_REG_FRAMES_OUT, data, slverr);
+            check_timing("FRAMES_OUT read");
+            model.advance(first, source.beats_sent + 1);
+            if (!model.any_open("FRAMES_OUT")) begin
+              compare(-1, "FRAMES_OUT at full rate", model.get("FRAMES_OUT", -1), data);
+            end
+          end
+          1: begin
+            apb.read(`MTK_REG_FRAMES_LOST, data, slverr);
+            check_timing("FRAMES_LOST read");
+            model.advance(first, source.beats_sent + 1);
+            if (!model.any_open("FRAMES_LOST")) begin
+              compare(-1, "FRAMES_LOST at full rate", model.get("FRAMES_LOST", -1), data);
+            end
+          end
+          default: begin
+            apb.read(`MTK_REG_LEVELS, data, slverr);
+            check_timing("LEVELS read");
+            model.advance(first, source.beats_sent + 1);
+            if (!model.any_open("QUEUE")) begin
+              compare(-1, "LEVELS frame queue at full rate", model.get("QUEUE", -1),
+                      data[24:16]);
+            end
+          end
+        endcase
+      end
+      default: begin
+        // Unmapped, unaligned and read-only addresses
+        case ($urandom_range(3))
+          0:       addr = channel_addr(c, 5'h0C);
+          1:       addr = 16'(channel_addr(c, `MTK_REG_CH_CFG) + $urandom_range(1, 3));
+          2:       addr = 16'h0050 + 16'(4 * $urandom_range(16));
+          default: addr = `MTK_REG_FRAMES_OUT;
+        endcase
+        if ($urandom_range(1) == 0 && addr != `MTK_REG_FRAMES_OUT) begin
+          timed_check_read(addr, 0, 32'hFFFF_FFFF, "unmapped read", c, 1'b1);
+        end else begin
+          timed_write_ok(addr, $urandom, 4'hF, "refused write", 1'b1);
+        end
+      end
+    endcase
+  endtask
+
+  task apb_full_rate();
+    string  stim_dir;
+    bit     done;
+
+    if (!$value$plusargs("stim_dir=%s", stim_dir)) begin
+      mtk_report::fail(-1, "+stim_dir of a full-rate test", "given", "missing");
+      return;
+    end
+    restart();
+    env.prepare_stimulus(stim_dir);
+    load_config({stim_dir, "/config.txt"});
+    load_channels();
+    plan_frames(-1, -1);
+    foreach (config_addr[k]) begin
+      if (config_channel(k) >= 0 && config_addr[k][4:0] == `MTK_REG_CH_CFG) begin
+        cfg_model[config_channel(k)] = config_data[k] & CFG_MASK;
+      end
+    end
+
+    done = 1'b0;
+    fork
+      begin
+        play(stim_dir);
+        done = 1'b1;
+      end
+      begin
+        wait_beat(1);
+        while (!done) begin
+          // A few gaps, so that accesses start at every phase
+          if ($urandom_range(7) == 0) begin
+            reset_ctl.wait_cycles($urandom_range(1, `MTK_SLOT_CYCLES));
+          end
+          full_rate_access();
+        end
+      end
+    join
+    env.drain(4096);
+
+    model.advance(64'h7FFF_FFFF_FFFF, 64'h7FFF_FFFF_FFFF);
+    checkpoint(1'b0, "at the end");
+    foreach (env.scoreboard.sent[i]) begin
+      mtk_report::check_value(env.scoreboard.sent[i].channel,
+                              $sformatf("frame sent at beat %0d delivered",
+                                        env.scoreboard.sent[i].start_beat),
+                              !env.scoreboard.is_absent(i), env.scoreboard.sent[i].matched);
+    end
+    mtk_report::note($sformatf({"apb_full_rate: %0d accesses timed, longest wait %0d, %0d ",
+                                "fields compared (%0d not 0), %0d frames delivered"},
+                               accesses_timed, longest_wait, model.compared, model.nonzero,
+                               env.sink.frames_seen));
+    mtk_report::note($sformatf("apb_full_rate: accesses by wait states %p", wait_count));
+    if (!wait_count.exists(MAX_WAIT_STATE)) begin
+      mtk_report::fail(-1, "accesses with the longest wait of the datasheet", ">= 1", "0");
+    end
+  endtask
+
+  // ==========================================================================
+  // Configuration writes around the channel's slot
+  // ==========================================================================
+  // Enable: beats transferred in the completion cycle or later are accepted,
+  // seen as overruns of a full FIFO.
+  task enable_cycle(int c, int access_phase, int expected);
+    longint access;
+    longint complete;
+    bit [31:0] data;
+
+    // Full FIFO: a top-up of filler beats right after a departure
+    access   = next_phase(mtk_report::now() + 24, access_phase);
+    complete = completion_of(access);
+    fork
+      begin
+        wait_edge_before(access - 1);
+        timed_write_ok(channel_addr(c, `MTK_REG_CH_CFG), cfg_word(1, 0), 4'hF, "CFG enable");
+        if (apb.complete_cycle != complete) begin
+          mtk_report::fail(c, "completion of the enable", $sformatf("%0d", complete),
+                           $sformatf("%0d", apb.complete_cycle));
+        end
+      end
+      begin
+        longint slot;
+        slot = complete - phase_of(complete);
+        for (int p = 1; p <= 4; p++) begin
+          wait_edge_before(slot + p);
+          source.send(7'(filler), 32'h0);
+        end
+        for (longint at = complete - 2; at <= complete + 1; at++) begin
+          if (phase_of(at) == 0) begin
+            continue;
+          end
+          wait_edge_before(at);
+          source.send(7'(c), 32'h0);
+        end
+        source.idle(1);
+      end
+    join
+    reset_ctl.wait_cycles(8);
+    apb.read_ok(channel_addr(c, `MTK_REG_CH_OVR_CNT), data);
+    mtk_report::check_value(c, $sformatf("overruns of beats from 2 cycles before to 1 after an enable completing at phase %0d",
+                                         phase_of(complete)), expected, data);
+  endtask
+
+  // CRC_DROP: the frame is dropped when the beat that completes its CRC uses
+  // the write. Returns 1 for dropped, 0 for delivered flagged, -1 otherwise.
+  bit [31:0] segment[$];
+
+  task crc_drop_trial(int critical, int slot_offset, int access_phase, output int outcome);
+    longint    base;
+    bit [31:0] out_before;
+    bit [31:0] lost_before;
+    bit [31:0] crc_before;
+    bit [31:0] out_after;
+    bit [31:0] lost_after;
+    bit [31:0] crc_after;
+    bit [31:0] data;
+
+    apb.write_ok(channel_addr(0, `MTK_REG_CH_CFG), cfg_word(1, 0));
+    apb.write_ok(channel_addr(0, `MTK_REG_CH_CMD), 32'h1);
+    base = next_phase(mtk_report::now() + 2, 0);
+    for (int i = 0; i < 16; i++) begin
+      wait_edge_before(base + 16 * i + 8);
+      source.send(7'd0, 32'h0);
+    end
+    apb.read_ok(`MTK_REG_FRAMES_OUT, out_before);
+    apb.read_ok(`MTK_REG_FRAMES_LOST, lost_before);
+    apb.read_ok(channel_addr(0, `MTK_REG_CH_CRC_CNT), crc_before);
+
+    // Beat i at phase 8 of slot i, so that it leaves at phase 0 of slot i + 1
+    base = next_phase(mtk_report::now() + 2, 0);
+    fork
+      begin
+        longint access;
+        access = base + 16 * (critical + 1 + slot_offset) + access_phase;
+        wait_edge_before(access - 1);
+        apb.write_ok(channel_addr(0, `MTK_REG_CH_CFG), cfg_word(1, 0) | 32'h8);
+        if (phase_of(apb.setup_cycle + 1) != access_phase) begin
+          mtk_report::fail(0, "access phase start of the CRC_DROP write",
+                           $sformatf("%0d", access_phase),
+                           $sformatf("%0d", phase_of(apb.setup_cycle + 1)));
+        end
+      end
+      begin
+        foreach (segment[i]) begin
+          wait_edge_before(base + 16 * i + 8);
+          source.send(7'd0, segment[i]);
+        end
+        for (int i = 0; i < 64; i++) begin
+          wait_edge_before(base + 16 * (segment.size() + i) + 8);
+          source.send(7'd0, 32'h0);
+        end
+      end
+    join
+    reset_ctl.wait_cycles(600);
+    apb.read_ok(`MTK_REG_FRAMES_OUT, out_after);
+    apb.read_ok(`MTK_REG_FRAMES_LOST, lost_after);
+    apb.read_ok(channel_addr(0, `MTK_REG_CH_CRC_CNT), crc_after);
+    mtk_report::check_value(0, "CRC_CNT increment of a frame with a bad CRC", 1,
+                            crc_after - crc_before);
+    if (out_after - out_before == 1 && lost_after == lost_before) begin
+      outcome = 0;
+    end else if (lost_after - lost_before == 1 && out_after == out_before) begin
+      outcome = 1;
+    end else begin
+      outcome = -1;
+      mtk_report::fail(0, "outcome of a frame with a bad CRC", "delivered or dropped",
+                       $sformatf("FRAMES_OUT +%0d, FRAMES_LOST +%0d", out_after - out_before,
+                                 lost_after - lost_before));
+    end
+  endtask
+
+  task cfg_write_slot();
+    string     stim_dir;
+    int        fd;
+    longint    gap;
+    bit [31:0] user;
+    bit [31:0] data;
+    longint    channel_beat;
+    longint    first;
+    longint    last;
+    longint    estimate;
+    int        outcome;
+    int        critical;
+    int        second;
+    int        previous;
+    mtk_scoreboard frames;
+
+    restart();
+    env.scoreboard.criterion = "none";
+
+    // Enable against the beats around its completion
+    filler = 0;
+    second = 1 + $urandom_range(num_channels - 2);
+    apb.write_ok(channel_addr(filler, `MTK_REG_CH_CFG), cfg_word(1, 0));
+    source.burst(7'(filler), 300);
+    enable_cycle(second, 2, 2);
+    enable_cycle((second == num_channels - 1) ? 1 : second + 1, 10, 1);
+    wait_fifo_empty();
+
+    // Channel 0 beats of the second frame of the folder, which has a bad CRC
+    if (!$value$plusargs("stim_dir=%s", stim_dir)) begin
+      mtk_report::fail(-1, "+stim_dir of the slot test", "given", "missing");
+      return;
+    end
+    frames = new(num_channels);
+    frames.load_frames({stim_dir, "/frames.txt"});
+    first = -1;
+    foreach (frames.sent[i]) begin
+      mtk_frame frame;
+      frame = frames.sent[i];
+      if (frame.channel == 0 && frame.crc_code == CRC_BAD && first < 0) begin
+        first    = frame.start_beat - 40 * 4;
+        last     = frame.sync_end_beat + (24 + 8 * frame.length + 12) * 4;
+        estimate = frame.sync_end_beat + (24 + 8 * frame.length) * 4 + 18 - first;
+      end
+    end
+    fd = $fopen({stim_dir, "/beats.hex"}, "r");
+    channel_beat = 0;
+    while (fd != 0 && $fscanf(fd, "%d %h %h", gap, user, data) == 3) begin
+      if (user[6:0] != 0) begin
+        continue;
+      end
+      if (channel_beat >= first && channel_beat <= last) begin
+        segment.push_back(data);
+      end
+      channel_beat++;
+    end
+    if (fd != 0) begin
+      $fclose(fd);
+    end
+    if (segment.size() == 0) begin
+      mtk_report::fail(0, "beats of a frame with a bad CRC in the folder", "found", "none");
+      return;
+    end
+
+    // A beat sent at phase 8 of an idle FIFO leaves at phase 0 of the next slot
+    apb.write_ok(channel_addr(0, `MTK_REG_CH_CFG), cfg_word(1, 0));
+    wait_edge_before(next_phase(mtk_report::now() + 2, 8));
+    source.send(7'd0, 32'h0);
+    timed_check_read(`MTK_REG_LEVELS, 1, 32'h1FF, "LEVELS before the beat leaves");
+    timed_check_read(`MTK_REG_LEVELS, 0, 32'h1FF, "LEVELS after the beat leaves");
+
+    // The beat that completes the CRC, from writes in the middle of slots
+    critical = -1;
+    previous = 1;
+    for (int s = int'(estimate) - 12; s <= int'(estimate) + 12; s++) begin
+      crc_drop_trial(s, -1, 8, outcome);
+      if (outcome == 0 && previous == 1) begin
+        if (critical >= 0) begin
+          mtk_report::fail(0, "outcome against the beat of the CRC_DROP write",
+                           "one change from dropped to delivered", "more than one");
+        end
+        critical = s - 1;
+      end else if (outcome == 1 && previous == 0) begin
+        mtk_report::fail(0, $sformatf("outcome with the write for beat %0d", s),
+                         "delivered, as for the beat before", "dropped");
+      end
+      previous = outcome;
+    end
+    if (critical < int'(estimate) - 12) begin
+      mtk_report::fail(0, "beat that completes the CRC within 12 beats of the estimate",
+                       "found", "not found");
+      return;
+    end
+    mtk_report::note($sformatf("cfg_write_slot: the CRC completes at beat %0d of the segment, estimate %0d",
+                               critical, estimate));
+
+    // Around the slot in which that beat leaves
+    crc_drop_trial(critical, -1, 5, outcome);
+    mtk_report::check_value(0, "frame dropped, write starting at phase 5 of the slot before", 1,
+                            outcome);
+    crc_drop_trial(critical, -1, 6, outcome);
+    mtk_report::check_value(0, "frame dropped, write starting at phase 6 of the slot before", 1,
+                            outcome);
+    crc_drop_trial(critical, -1, 13, outcome);
+    mtk_report::check_value(0, "frame dropped, write starting at phase 13 of the slot before", 1,
+                            outcome);
+    crc_drop_trial(critical, -1, 14, outcome);
+    mtk_report::check_value(0, "frame dropped, write starting at phase 14 of the slot before", 0,
+                            outcome);
+    crc_drop_trial(critical, -1, 15, outcome);
+    mtk_report::check_value(0, "frame dropped, write starting in the cycle before the slot", 0,
+                            outcome);
+    crc_drop_trial(critical, 0, 0, outcome);
+    mtk_report::check_value(0, "frame dropped, write starting in the cycle the beat leaves", 0,
+                            outcome);
+    crc_drop_trial(critical, 0, 1, outcome);
+    mtk_report::check_value(0, "frame dropped, write starting in the cycle after", 0, outcome);
+  endtask
+
+  // ==========================================================================
   // Selection
   // ==========================================================================
   task run_named(string name, output bit known);
@@ -1022,7 +2036,12 @@ class mtk_reg_tests extends mtk_directed_tests;
       "cnt_abort_clear":   frame_counters("none");
       "cnt_abort_timeout": frame_counters("timeout");
       "cnt_page_overrun":  frame_counters("page");
+      "cnt_abort_slip":    frame_counters("slip");
       "cnt_input_overrun": input_overrun(0);
+      "ovr_every_beat":    overrun_every_beat();
+      "apb_full_rate":     apb_full_rate();
+      "cfg_slot":          cfg_write_slot();
+      "reset_mid_access":  reset_mid_access();
       default:             known = 1'b0;
     endcase
   endtask
