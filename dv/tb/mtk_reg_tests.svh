@@ -2025,6 +2025,112 @@ class mtk_reg_tests extends mtk_directed_tests;
     mtk_report::check_value(0, "frame dropped, write starting in the cycle after", 0, outcome);
   endtask
 
+
+  // ==========================================================================
+  // Input and page overrun of one channel in one cycle
+  // ==========================================================================
+  // Channel 0 of the folder plays at one beat a slot through a full FIFO: its
+  // beat at phase 1 takes the place freed at phase 0, and a second beat of the
+  // channel at phase 2 overruns, so that an input overrun count falls at phase
+  // 3 of every slot. The sink stalls until the third frame has found both
+  // pages taken, whose page overrun is counted at phase 3 of a slot too.
+  task overrun_double();
+    string     stim_dir;
+    int        fd;
+    longint    gap;
+    bit [31:0] user;
+    bit [31:0] data;
+    bit [31:0] beats[$];
+    longint    release_slot;
+    longint    dummies;
+    longint    base;
+    bit [31:0] count;
+    mtk_scoreboard frames;
+
+    if (!$value$plusargs("stim_dir=%s", stim_dir)) begin
+      mtk_report::fail(-1, "+stim_dir of the double overrun test", "given", "missing");
+      return;
+    end
+    restart();
+    env.scoreboard.criterion = "none";
+    frames = new(num_channels);
+    frames.load_frames({stim_dir, "/frames.txt"});
+    release_slot = -1;
+    foreach (frames.sent[i]) begin
+      int order;
+      order = 0;
+      for (int k = 0; k < i; k++) begin
+        order += frames.sent[k].channel == frames.sent[i].channel;
+      end
+      if (frames.sent[i].channel == 0 && order == 2) begin
+        release_slot = frames.sent[i].sync_end_beat + 24 * 4 + `MTK_FIFO_DEPTH;
+      end
+    end
+    fd = $fopen({stim_dir, "/beats.hex"}, "r");
+    while (fd != 0 && $fscanf(fd, "%d %h %h", gap, user, data) == 3) begin
+      if (user[6:0] == 0) begin
+        beats.push_back(data);
+      end
+    end
+    if (fd != 0) begin
+      $fclose(fd);
+    end
+    if (beats.size() == 0 || release_slot < 0) begin
+      mtk_report::fail(0, "channel 0 beats and third frame in the folder", "found", "missing");
+      return;
+    end
+
+    filler = num_channels - 1;
+    apb.write_ok(channel_addr(filler, `MTK_REG_CH_CFG), cfg_word(1, 0));
+    apb.write_ok(channel_addr(0, `MTK_REG_CH_CFG), cfg_word(1, 0));
+    env.sink.stall_at  = mtk_report::now();
+    env.sink.stall_len = 64'h7FFF_FFFF_FFFF;
+    source.burst(7'(filler), 300);
+    apb.write_ok(channel_addr(filler, `MTK_REG_CH_OVR_CNT), 32'h1);
+    apb.write_ok(channel_addr(0, `MTK_REG_CH_OVR_CNT), 32'h1);
+
+    // Top-up, so that the FIFO is full whatever left during the writes
+    base = next_phase(mtk_report::now() + 2, 0);
+    for (int p = 1; p < `MTK_SLOT_CYCLES; p++) begin
+      wait_edge_before(base + p);
+      source.send(7'(filler), 32'h0);
+    end
+    base += `MTK_SLOT_CYCLES;
+
+    dummies = 0;
+    foreach (beats[i]) begin
+      wait_edge_before(base + 1);
+      source.send(7'd0, beats[i]);
+      source.send(7'd0, 32'h0);
+      if (mtk_report::now() != base + 2) begin
+        mtk_report::fail(0, "transfer edge of the overrun beat", $sformatf("%0d", base + 2),
+                         $sformatf("%0d", mtk_report::now()));
+      end
+      dummies++;
+      if (i == release_slot) begin
+        env.sink.stall_len = mtk_report::now() - env.sink.stall_at;
+      end
+      base += `MTK_SLOT_CYCLES;
+    end
+    source.idle(1);
+    wait_fifo_empty();
+    reset_ctl.wait_cycles(2000);
+
+    apb.read_ok(channel_addr(0, `MTK_REG_CH_OVR_CNT), count);
+    mtk_report::check_value(0, $sformatf("OVR_CNT after %0d input overruns and 1 page overrun",
+                                         dummies), (dummies + 1 > 64'hFFFF) ? 64'hFFFF :
+                            dummies + 1, count);
+    apb.read_ok(channel_addr(filler, `MTK_REG_CH_OVR_CNT), count);
+    if (count > `MTK_SLOT_CYCLES) begin
+      mtk_report::fail(filler, "OVR_CNT of the filler after its top-up", "0 to 16",
+                       $sformatf("%0d", count));
+    end
+    expect_read(`MTK_REG_FRAMES_OUT, 3, 0, "FRAMES_OUT, the third frame dropped");
+    expect_read(`MTK_REG_FRAMES_LOST, 1, 0, "FRAMES_LOST, the third frame dropped");
+    expect_read(channel_addr(0, `MTK_REG_CH_CRC_CNT), 2, 0, "CRC_CNT", 0);
+    mtk_report::check_value(0, "frames delivered", 3, env.sink.frames_seen);
+  endtask
+
   // ==========================================================================
   // Selection
   // ==========================================================================
@@ -2042,6 +2148,7 @@ class mtk_reg_tests extends mtk_directed_tests;
       "apb_full_rate":     apb_full_rate();
       "cfg_slot":          cfg_write_slot();
       "reset_mid_access":  reset_mid_access();
+      "ovr_double":        overrun_double();
       default:             known = 1'b0;
     endcase
   endtask
