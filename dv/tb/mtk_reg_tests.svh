@@ -806,11 +806,9 @@ class mtk_reg_tests extends mtk_directed_tests;
   task find_period();
     bit [31:0] levels;
     longint    setup;
-    longint    previous_setup;
     int        previous_level;
     longint    drops[$];
     previous_level = -1;
-    previous_setup = -1;
     repeat (24) begin
       read_field(`MTK_REG_LEVELS, levels);
       setup = apb.complete_cycle - 2;
@@ -823,7 +821,6 @@ class mtk_reg_tests extends mtk_directed_tests;
                          $sformatf("%0d", int'(levels[8:0]) - previous_level));
       end
       previous_level = levels[8:0];
-      previous_setup = setup;
     end
     if (drops.size() < 2) begin
       mtk_report::fail(-1, "FIFO departures seen in 24 reads", ">= 2",
@@ -999,7 +996,7 @@ class mtk_reg_tests extends mtk_directed_tests;
     overrun_bulk_check(where);
   endtask
 
-  task input_overrun(longint saturate_periods);
+  task input_overrun();
     bit [31:0] data;
     int        single;
 
@@ -1575,7 +1572,8 @@ class mtk_reg_tests extends mtk_directed_tests;
         source.send(7'(c), 32'h1);
       join
       timed_check_read(`MTK_REG_IRQ_ENABLE, value, 32'hFFFF_FFFF, "IRQ_ENABLE written first");
-      timed_check_read(`MTK_REG_LEVELS, 0, 32'h0000_01FF, "LEVELS after a beat of a disabled channel");
+      timed_check_read(`MTK_REG_LEVELS, 0, 32'h0000_01FF,
+                       "LEVELS after a beat of a disabled channel");
     end
     mtk_report::note($sformatf("reset_mid_access: %0d accesses timed, longest wait %0d",
                                accesses_timed, longest_wait));
@@ -1834,7 +1832,8 @@ class mtk_reg_tests extends mtk_directed_tests;
     join
     reset_ctl.wait_cycles(8);
     apb.read_ok(channel_addr(c, `MTK_REG_CH_OVR_CNT), data);
-    mtk_report::check_value(c, $sformatf("overruns of beats from 2 cycles before to 1 after an enable completing at phase %0d",
+    mtk_report::check_value(c, $sformatf({"overruns of beats from 2 cycles before to 1 after ",
+                                          "an enable completing at phase %0d"},
                                          phase_of(complete)), expected, data);
   endtask
 
@@ -1999,7 +1998,8 @@ class mtk_reg_tests extends mtk_directed_tests;
                        "found", "not found");
       return;
     end
-    mtk_report::note($sformatf("cfg_write_slot: the CRC completes at beat %0d of the segment, estimate %0d",
+    mtk_report::note($sformatf({"cfg_write_slot: the CRC completes at beat %0d of the segment, ",
+                                "estimate %0d"},
                                critical, estimate));
 
     // Around the slot in which that beat leaves
@@ -2143,7 +2143,7 @@ class mtk_reg_tests extends mtk_directed_tests;
       "cnt_abort_timeout": frame_counters("timeout");
       "cnt_page_overrun":  frame_counters("page");
       "cnt_abort_slip":    frame_counters("slip");
-      "cnt_input_overrun": input_overrun(0);
+      "cnt_input_overrun": input_overrun();
       "ovr_every_beat":    overrun_every_beat();
       "apb_full_rate":     apb_full_rate();
       "cfg_slot":          cfg_write_slot();
