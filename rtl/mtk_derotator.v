@@ -240,27 +240,40 @@ module mtk_derotator #(
   // ==========================================================================
   localparam ANGLE_W = TABLE_ADDR_W + 2;
 
-  wire [     ANGLE_W-1:0] angle = phase_reg[PHASE_W-1-:ANGLE_W];
-  wire [             1:0] quadrant = angle[ANGLE_W-1-:2];
-  wire [TABLE_ADDR_W-1:0] offset = angle[TABLE_ADDR_W-1:0];
-  wire                    cos_mirror = !quadrant[0];
-  wire                    cos_negate = quadrant[1] ^ quadrant[0];
-  wire                    sin_mirror = quadrant[0];
-  wire                    sin_negate = quadrant[1];
-  wire                    mirror = pipe_reg[2] ? cos_mirror : sin_mirror;
-  wire                    negate = pipe_reg[2] ? cos_negate : sin_negate;
-  wire [TABLE_ADDR_W-1:0] table_addr = mirror ? ~offset : offset;
-  wire [     TABLE_W-1:0] table_value;
+  // Address and sign of each lookup are registered the cycle before, the
+  // cosine's from the bank data and the sine's from phase_reg, so that the
+  // table and the multiplier rows start at a register.
+  wire [     ANGLE_W-1:0] cos_angle = phase_old[PHASE_W-1-:ANGLE_W];
+  wire [             1:0] cos_quadrant = cos_angle[ANGLE_W-1-:2];
+  wire [TABLE_ADDR_W-1:0] cos_offset = cos_angle[TABLE_ADDR_W-1:0];
+  wire [     ANGLE_W-1:0] sin_angle = phase_reg[PHASE_W-1-:ANGLE_W];
+  wire [             1:0] sin_quadrant = sin_angle[ANGLE_W-1-:2];
+  wire [TABLE_ADDR_W-1:0] sin_offset = sin_angle[TABLE_ADDR_W-1:0];
+
+  reg  [TABLE_ADDR_W-1:0] table_addr_reg;
+  reg                     negate_reg;
+
+  always @(posedge clk) begin
+    if (pipe_reg[1]) begin
+      table_addr_reg <= cos_quadrant[0] ? cos_offset : ~cos_offset;
+      negate_reg     <= cos_quadrant[1] ^ cos_quadrant[0];
+    end else if (pipe_reg[2]) begin
+      table_addr_reg <= sin_quadrant[0] ? ~sin_offset : sin_offset;
+      negate_reg     <= sin_quadrant[1];
+    end
+  end
+
+  wire [TABLE_W-1:0] table_value;
 
   mtk_sine_table #(
       .ADDR_W (TABLE_ADDR_W),
       .VALUE_W(TABLE_W)
   ) u_sine_table (
-      .addr (table_addr),
+      .addr (table_addr_reg),
       .value(table_value)
   );
 
-  wire [TRIG_W-1:0] trig_value = negate ? -{1'b0, table_value} : {1'b0, table_value};
+  wire [TRIG_W-1:0] trig_value = negate_reg ? -{1'b0, table_value} : {1'b0, table_value};
 
   // ==========================================================================
   // Complex rotation by exp(-j phase)
