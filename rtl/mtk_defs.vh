@@ -11,6 +11,7 @@
 `define MTK_SLOT_CYCLES     16
 `define MTK_PHASE_W         4
 `define MTK_EVENT_DELAY     8
+`define MTK_EVENT_TGT_W     4
 
 // ----------------------------------------------------------------------------
 // Input word
@@ -59,7 +60,11 @@
 `define MTK_TAG_REACQ       66
 `define MTK_TAG_CFGPEND     67
 `define MTK_TAG_DSTROBE     68
-`define MTK_TAG_W           69
+`define MTK_TAG_SQ_LEVEL    76:69
+`define MTK_TAG_SYNC_ERR    80:77
+`define MTK_TAG_DOT_RUN     84:81
+`define MTK_TAG_CRC_DROP    85
+`define MTK_TAG_W           86
 
 // ----------------------------------------------------------------------------
 // Side band added by the AGC and the derotator
@@ -120,7 +125,8 @@
 `define MTK_FR_FLAG_CRCERR  0
 `define MTK_FR_FLAG_INV     1
 `define MTK_FR_FLAG_CLIP    2
-`define MTK_FR_FLAGS_W      3
+`define MTK_FR_FLAG_DROP    3
+`define MTK_FR_FLAGS_W      4
 
 `define MTK_ABORT_W         2
 `define MTK_ABORT_LENGTH    2'd0
@@ -195,5 +201,34 @@
 `define MTK_ST_FREQ         31:16
 
 `define MTK_CNT_W           16
+
+// ABT_CNT, one 8-bit field per abort reason at bit 8 x reason
+`define MTK_ABT_CNT_W       8
+`define MTK_ABT_LENGTH      7:0
+`define MTK_ABT_TIMEOUT     15:8
+`define MTK_ABT_SLIP        23:16
+`define MTK_ABT_CLEAR       31:24
+
+// ----------------------------------------------------------------------------
+// Register RAM row, one per channel
+// ----------------------------------------------------------------------------
+`define MTK_ROW_ENABLE      0
+`define MTK_ROW_RATE        2:1
+`define MTK_ROW_CRC_DROP    3
+`define MTK_ROW_SQ_LEVEL    11:4
+`define MTK_ROW_SYNC_ERR    15:12
+`define MTK_ROW_DOT_RUN     19:16
+`define MTK_ROW_BUSY        20
+`define MTK_ROW_LOCK        21
+`define MTK_ROW_SQ          22
+`define MTK_ROW_RSSI        30:23
+`define MTK_ROW_FREQ        46:31
+`define MTK_ROW_CRC_CNT     62:47
+`define MTK_ROW_OVR_CNT     78:63
+`define MTK_ROW_ABT_LSB     79
+`define MTK_ROW_W           111
+
+// Deferred input overruns per channel, at most 240
+`define MTK_OVR_DEFER_W     8
 
 `endif

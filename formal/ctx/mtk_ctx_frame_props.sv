@@ -7,36 +7,40 @@ module mtk_ctx_frame_props #(
     parameter NUM_CHANNELS = 4,
     parameter ADDR_W       = 2
 ) (
-    input wire                                clk,
-    input wire                                rst_n,
-    input wire                                commit,
-    input wire [                  ADDR_W-1:0] commit_index,
-    input wire                                event_accept,
-    input wire [                  ADDR_W-1:0] event_index,
-    input wire                                clear_set_valid,
-    input wire [                  ADDR_W-1:0] clear_set_index,
-    input wire                                entry_wr_en,
-    input wire [                  ADDR_W-1:0] entry_wr_index,
-    input wire [            NUM_CHANNELS-1:0] cfg_enable,
-    input wire [            NUM_CHANNELS-1:0] act_enable,
-    input wire [NUM_CHANNELS*`MTK_RATE_W-1:0] act_rate,
-    input wire [            NUM_CHANNELS-1:0] pend_init,
-    input wire [            NUM_CHANNELS-1:0] pend_discard,
-    input wire [ NUM_CHANNELS*`MTK_GEN_W-1:0] gen,
-    input wire [  NUM_CHANNELS*`MTK_EV_W-1:0] code,
+    input wire                                     clk,
+    input wire                                     rst_n,
+    input wire                                     commit,
+    input wire [                       ADDR_W-1:0] commit_index,
+    input wire                                     event_accept,
+    input wire [                       ADDR_W-1:0] event_index,
+    input wire                                     clear_set_valid,
+    input wire [                       ADDR_W-1:0] clear_set_index,
+    input wire                                     entry_wr_en,
+    input wire [                       ADDR_W-1:0] entry_wr_index,
+    input wire                                     cfg_wr_valid,
+    input wire [                    `MTK_CH_W-1:0] cfg_wr_channel,
+    input wire                                     cfg_wr_enable,
+    input wire [                 NUM_CHANNELS-1:0] act_enable,
+    input wire [     NUM_CHANNELS*`MTK_RATE_W-1:0] act_rate,
+    input wire [                 NUM_CHANNELS-1:0] pend_init,
+    input wire [                 NUM_CHANNELS-1:0] pend_discard,
+    input wire [      NUM_CHANNELS*`MTK_GEN_W-1:0] gen,
+    input wire [       NUM_CHANNELS*`MTK_EV_W-1:0] code,
+    input wire [NUM_CHANNELS*`MTK_EVENT_TGT_W-1:0] bound,
     // Causes seen at the ports
-    input wire                                beat_take,
-    input wire [               `MTK_CH_W-1:0] beat_channel,
-    input wire                                clear_req_valid,
-    input wire [               `MTK_CH_W-1:0] clear_req_channel,
-    input wire                                ev_valid,
-    input wire [               `MTK_CH_W-1:0] ev_channel
+    input wire                                     beat_take,
+    input wire [                    `MTK_CH_W-1:0] beat_channel,
+    input wire                                     clear_req_valid,
+    input wire [                    `MTK_CH_W-1:0] clear_req_channel,
+    input wire                                     ev_valid,
+    input wire [                    `MTK_CH_W-1:0] ev_channel
 );
 
   // Channel 0 is the observed channel
   localparam RATE_W = `MTK_RATE_W;
   localparam GEN_W = `MTK_GEN_W;
   localparam EV_W = `MTK_EV_W;
+  localparam TGT_W = `MTK_EVENT_TGT_W;
 
   reg              past_valid = 1'b0;
   reg              prev_commit;
@@ -49,6 +53,7 @@ module mtk_ctx_frame_props #(
   reg              prev_pend_discard;
   reg [ GEN_W-1:0] prev_gen;
   reg [  EV_W-1:0] prev_code;
+  reg [ TGT_W-1:0] prev_bound;
 
   // Port-level causes of channel 0, two cycles of clear delay
   reg              beat_seen;
@@ -60,13 +65,14 @@ module mtk_ctx_frame_props #(
     prev_commit       <= commit && (commit_index == 0);
     prev_event        <= event_accept && (event_index == 0);
     prev_clear_set    <= clear_set_valid && (clear_set_index == 0);
-    prev_enable_now   <= !act_enable[0] && cfg_enable[0];
+    prev_enable_now   <= cfg_wr_valid && cfg_wr_enable && (cfg_wr_channel == 0) && !act_enable[0];
     prev_act_enable   <= act_enable[0];
     prev_act_rate     <= act_rate[0+:RATE_W];
     prev_pend_init    <= pend_init[0];
     prev_pend_discard <= pend_discard[0];
     prev_gen          <= gen[0+:GEN_W];
     prev_code         <= code[0+:EV_W];
+    prev_bound        <= bound[0+:TGT_W];
     beat_seen         <= beat_take && (beat_channel == 0);
     clear_seen_d1     <= rst_n && clear_req_valid && (clear_req_channel == 0);
     clear_seen_d2     <= rst_n && clear_seen_d1;
@@ -78,6 +84,7 @@ module mtk_ctx_frame_props #(
       // configuration
       if (gen[0+:GEN_W] != prev_gen) assert (prev_commit);
       if (code[0+:EV_W] != prev_code) assert (prev_commit || prev_event);
+      if (bound[0+:TGT_W] != prev_bound) assert (prev_event);
       if (pend_discard[0] != prev_pend_discard) assert (prev_commit || prev_clear_set);
       if (act_enable[0] != prev_act_enable || act_rate[0+:RATE_W] != prev_act_rate ||
           pend_init[0] != prev_pend_init)
@@ -108,13 +115,16 @@ bind mtk_ctx_engine mtk_ctx_frame_props #(
     .clear_set_index  (clear_d2_index_reg),
     .entry_wr_en      (entry_wr_en),
     .entry_wr_index   (slot_index_reg),
-    .cfg_enable       (cfg_enable),
+    .cfg_wr_valid     (cfg_wr_valid),
+    .cfg_wr_channel   (cfg_wr_channel),
+    .cfg_wr_enable    (cfg_wr_enable),
     .act_enable       (act_enable_reg),
     .act_rate         (act_rate_reg),
     .pend_init        (pend_init_reg),
     .pend_discard     (pend_discard_reg),
     .gen              (gen_reg),
     .code             (ev_code_reg),
+    .bound            (ev_bound_reg),
     .beat_take        (beat_take),
     .beat_channel     (beat_channel),
     .clear_req_valid  (clear_req_valid),
