@@ -6,18 +6,17 @@
 module mtk_agc #(
     parameter NUM_CHANNELS = 128
 ) (
-    input  wire                      clk,
-    input  wire                      rst_n,
-    input  wire [NUM_CHANNELS*8-1:0] cfg_sq_level,
-    input  wire                      s_valid,
-    input  wire [    `MTK_TAG_W-1:0] s_tag,
-    input  wire [     `MTK_IN_W-1:0] s_i,
-    input  wire [     `MTK_IN_W-1:0] s_q,
-    output wire                      m_valid,
-    output wire [    `MTK_TAG_W-1:0] m_tag,
-    output wire [   `MTK_SIDE_W-1:0] m_side,
-    output wire [    `MTK_AGC_W-1:0] m_i,
-    output wire [    `MTK_AGC_W-1:0] m_q
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire                   s_valid,
+    input  wire [ `MTK_TAG_W-1:0] s_tag,
+    input  wire [  `MTK_IN_W-1:0] s_i,
+    input  wire [  `MTK_IN_W-1:0] s_q,
+    output wire                   m_valid,
+    output wire [ `MTK_TAG_W-1:0] m_tag,
+    output wire [`MTK_SIDE_W-1:0] m_side,
+    output wire [ `MTK_AGC_W-1:0] m_i,
+    output wire [ `MTK_AGC_W-1:0] m_q
 );
 
   // ==========================================================================
@@ -392,7 +391,7 @@ module mtk_agc #(
   // ==========================================================================
   localparam LEVEL_W = RSSI_W + 3;
 
-  wire [SQ_W-1:0] sq_level = cfg_sq_level[channel*SQ_W+:SQ_W];
+  wire [SQ_W-1:0] sq_level = tag_reg[`MTK_TAG_SQ_LEVEL];
   wire signed [LEVEL_W-1:0] rssi_wide = {{3{rssi_reg[RSSI_W-1]}}, rssi_reg};
   wire signed [LEVEL_W-1:0] open_level = -$signed({3'b000, sq_level});
   wire signed [LEVEL_W-1:0] close_level = open_level - SQ_HYSTERESIS;

@@ -25,6 +25,7 @@ module tb_agc #(
   always #5 clk = ~clk;
 
   reg                       rst_n;
+  // CFG.SQ_LEVEL of each channel, carried to the AGC in the tag
   reg  [NUM_CHANNELS*8-1:0] cfg_sq_level;
   reg                       s_valid;
   reg  [    `MTK_TAG_W-1:0] s_tag;
@@ -41,7 +42,6 @@ module tb_agc #(
   ) dut (
       .clk         (clk),
       .rst_n       (rst_n),
-      .cfg_sq_level(cfg_sq_level),
       .s_valid     (s_valid),
       .s_tag       (s_tag),
       .s_i         (s_i),
@@ -127,7 +127,11 @@ module tb_agc #(
   endfunction
 
   // One slot: drive the beat, collect its result 8 cycles later
-  task automatic send(input int ch, input bit [`MTK_TAG_W-1:0] tag, input int i, input int q);
+  task automatic send(input int ch, input bit [`MTK_TAG_W-1:0] beat_tag, input int i,
+                      input int q);
+    bit [`MTK_TAG_W-1:0] tag;
+    tag = beat_tag;
+    tag[`MTK_TAG_SQ_LEVEL] = cfg_sq_level[ch*8+:8];
     s_valid <= 1'b1;
     s_tag   <= tag;
     s_i     <= i[`MTK_IN_W-1:0];
