@@ -6,44 +6,42 @@
 module mtk_frame_sync #(
     parameter NUM_CHANNELS = 128
 ) (
-    input  wire                       clk,
-    input  wire                       rst_n,
-    input  wire [ NUM_CHANNELS*4-1:0] cfg_sync_err,
-    input  wire [ NUM_CHANNELS*4-1:0] cfg_dot_run,
-    input  wire                       s_valid,
-    input  wire [     `MTK_TAG_W-1:0] s_tag,
-    input  wire [    `MTK_SIDE_W-1:0] s_side,
-    input  wire                       s_bit,
-    input  wire [    `MTK_SOFT_W-1:0] s_soft,
-    input  wire                       s_lock,
-    input  wire                       s_slip,
-    input  wire [     `MTK_SNR_W-1:0] s_snr,
-    input  wire [    `MTK_FREQ_W-1:0] s_freq,
-    output reg                        ev_valid,
-    output reg  [      `MTK_CH_W-1:0] ev_channel,
-    output reg  [      `MTK_EV_W-1:0] ev_code,
-    output reg  [     `MTK_IDX_W-1:0] ev_index,
-    output reg  [     `MTK_GEN_W-1:0] ev_gen,
-    output reg                        fr_valid,
-    output reg  [      `MTK_CH_W-1:0] fr_channel,
-    output reg  [   `MTK_FR_OP_W-1:0] fr_op,
-    output reg  [                7:0] fr_byte,
-    output reg  [    `MTK_BIDX_W-1:0] fr_index,
-    output reg  [     `MTK_IDX_W-1:0] fr_timestamp,
-    output reg  [    `MTK_RATE_W-1:0] fr_rate,
-    output reg  [    `MTK_RSSI_W-1:0] fr_rssi,
-    output reg  [    `MTK_FREQ_W-1:0] fr_freq,
-    output reg  [     `MTK_SNR_W-1:0] fr_snr,
-    output reg  [     `MTK_LEN_W-1:0] fr_length,
-    output reg  [`MTK_FR_FLAGS_W-1:0] fr_flags,
-    output reg  [   `MTK_ABORT_W-1:0] fr_abort,
-    output reg                        st_valid,
-    output reg  [      `MTK_CH_W-1:0] st_channel,
-    output reg                        st_busy,
-    output reg                        st_lock,
-    output reg                        st_squelch,
-    output reg  [    `MTK_RSSI_W-1:0] st_rssi,
-    output reg  [    `MTK_FREQ_W-1:0] st_freq
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        s_valid,
+    input  wire [      `MTK_TAG_W-1:0] s_tag,
+    input  wire [     `MTK_SIDE_W-1:0] s_side,
+    input  wire                        s_bit,
+    input  wire [     `MTK_SOFT_W-1:0] s_soft,
+    input  wire                        s_lock,
+    input  wire                        s_slip,
+    input  wire [      `MTK_SNR_W-1:0] s_snr,
+    input  wire [     `MTK_FREQ_W-1:0] s_freq,
+    output reg                         ev_valid,
+    output reg  [       `MTK_CH_W-1:0] ev_channel,
+    output reg  [       `MTK_EV_W-1:0] ev_code,
+    output reg  [`MTK_EVENT_TGT_W-1:0] ev_index,
+    output reg  [      `MTK_GEN_W-1:0] ev_gen,
+    output reg                         fr_valid,
+    output reg  [       `MTK_CH_W-1:0] fr_channel,
+    output reg  [    `MTK_FR_OP_W-1:0] fr_op,
+    output reg  [                 7:0] fr_byte,
+    output reg  [     `MTK_BIDX_W-1:0] fr_index,
+    output reg  [      `MTK_IDX_W-1:0] fr_timestamp,
+    output reg  [     `MTK_RATE_W-1:0] fr_rate,
+    output reg  [     `MTK_RSSI_W-1:0] fr_rssi,
+    output reg  [     `MTK_FREQ_W-1:0] fr_freq,
+    output reg  [      `MTK_SNR_W-1:0] fr_snr,
+    output reg  [      `MTK_LEN_W-1:0] fr_length,
+    output reg  [ `MTK_FR_FLAGS_W-1:0] fr_flags,
+    output reg  [    `MTK_ABORT_W-1:0] fr_abort,
+    output reg                         st_valid,
+    output reg  [       `MTK_CH_W-1:0] st_channel,
+    output reg                         st_busy,
+    output reg                         st_lock,
+    output reg                         st_squelch,
+    output reg  [     `MTK_RSSI_W-1:0] st_rssi,
+    output reg  [     `MTK_FREQ_W-1:0] st_freq
 );
 
   // ==========================================================================
@@ -93,8 +91,6 @@ module mtk_frame_sync #(
   reg                   slip_reg;
   reg [ `MTK_SNR_W-1:0] snr_reg;
   reg [`MTK_FREQ_W-1:0] freq_reg;
-  reg [            3:0] dot_run_reg;
-  reg [            3:0] sync_err_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -106,15 +102,13 @@ module mtk_frame_sync #(
 
   always @(posedge clk) begin
     if (s_valid) begin
-      tag_reg      <= s_tag;
-      side_reg     <= s_side;
-      bit_reg      <= s_bit;
-      lock_reg     <= s_lock;
-      slip_reg     <= s_slip;
-      snr_reg      <= s_snr;
-      freq_reg     <= s_freq;
-      dot_run_reg  <= cfg_dot_run[s_tag[CH_W-1:0]*4+:4];
-      sync_err_reg <= cfg_sync_err[s_tag[CH_W-1:0]*4+:4];
+      tag_reg  <= s_tag;
+      side_reg <= s_side;
+      bit_reg  <= s_bit;
+      lock_reg <= s_lock;
+      slip_reg <= s_slip;
+      snr_reg  <= s_snr;
+      freq_reg <= s_freq;
     end
   end
 
@@ -207,8 +201,8 @@ module mtk_frame_sync #(
       .run         (row_run),
       .dots        (row_dots),
       .data_bit    (bit_reg),
-      .dot_run     (dot_run_reg),
-      .sync_err    (sync_err_reg),
+      .dot_run     (tag_reg[`MTK_TAG_DOT_RUN]),
+      .sync_err    (tag_reg[`MTK_TAG_SYNC_ERR]),
       .hist_next   (hist_next),
       .run_next    (run_next),
       .dots_next   (dots_next),
@@ -360,11 +354,13 @@ module mtk_frame_sync #(
   assign end_flags[`MTK_FR_FLAG_CRCERR] = (crc_step != 16'h0000);
   assign end_flags[`MTK_FR_FLAG_INV]    = inv_reg;
   assign end_flags[`MTK_FR_FLAG_CLIP]   = clip_next;
+  assign end_flags[`MTK_FR_FLAG_DROP]   = tag_reg[`MTK_TAG_CRC_DROP];
 
   wire [`MTK_FR_FLAGS_W-1:0] start_flags;
   assign start_flags[`MTK_FR_FLAG_CRCERR] = 1'b0;
   assign start_flags[`MTK_FR_FLAG_INV]    = hit_inverted_reg;
   assign start_flags[`MTK_FR_FLAG_CLIP]   = 1'b0;
+  assign start_flags[`MTK_FR_FLAG_DROP]   = 1'b0;
 
   wire [`MTK_ABORT_W-1:0] abort_reason = abort_clear_reg ? `MTK_ABORT_CLEAR :
                                          slip_abort ? `MTK_ABORT_SLIP :
@@ -380,6 +376,8 @@ module mtk_frame_sync #(
   wire reacq_event = frame_end || frame_abort || search_timeout || (slip_reg && !clear);
   wire config_event = tag_reg[`MTK_TAG_CFGPEND] && !busy_next;
   wire event_any = config_event || reacq_event || start;
+  wire [`MTK_IDX_W-1:0] sample_index = tag_reg[`MTK_TAG_IDX];
+  wire [`MTK_EVENT_TGT_W-1:0] event_index = sample_index[`MTK_EVENT_TGT_W-1:0];
   wire [`MTK_EV_W-1:0] event_code = config_event ? `MTK_EV_CONFIG :
                                     reacq_event ? `MTK_EV_REACQ :
                                     `MTK_EV_TRACK;
@@ -402,7 +400,7 @@ module mtk_frame_sync #(
       fr_op        <= record_op;
       fr_byte      <= payload_byte ? data_byte : 8'd0;
       fr_index     <= payload_byte ? index_reg[`MTK_BIDX_W-1:0] : {`MTK_BIDX_W{1'b0}};
-      fr_timestamp <= tag_reg[`MTK_TAG_IDX];
+      fr_timestamp <= sample_index;
       fr_rate      <= tag_reg[`MTK_TAG_RATE];
       fr_rssi      <= side_reg[`MTK_SIDE_RSSI];
       fr_freq      <= freq_reg;
@@ -413,7 +411,7 @@ module mtk_frame_sync #(
 
       ev_channel   <= channel;
       ev_code      <= event_code;
-      ev_index     <= tag_reg[`MTK_TAG_IDX];
+      ev_index     <= event_index;
       ev_gen       <= tag_reg[`MTK_TAG_GEN];
 
       st_channel   <= channel;
@@ -448,12 +446,13 @@ module mtk_frame_sync #(
     end
   end
 
-  // The soft decision, the position fields of the tag, the derotator's
-  // frequency and the oldest history bit are not used here
+  // The soft decision, the position fields of the tag, the squelch level,
+  // the derotator's frequency and the oldest history bit are not used here
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_inputs = ^{s_soft, tag_reg[`MTK_TAG_SIDX], tag_reg[`MTK_TAG_DPHASE],
                          tag_reg[`MTK_TAG_TRACK], tag_reg[`MTK_TAG_DSTROBE],
-                         tag_reg[`MTK_TAG_CH], side_reg[`MTK_SIDE_FREQ], hist_next[HIST_W],
+                         tag_reg[`MTK_TAG_CH], tag_reg[`MTK_TAG_SQ_LEVEL],
+                         side_reg[`MTK_SIDE_FREQ], hist_next[HIST_W],
                          dots_next[HIST_W]};
   /* verilator lint_on UNUSEDSIGNAL */
 

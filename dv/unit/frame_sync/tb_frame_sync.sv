@@ -28,50 +28,49 @@ module tb_frame_sync;
   // ==========================================================================
   // Device under test
   // ==========================================================================
-  reg  [            N*4-1:0] cfg_sync_err = '0;
-  reg  [            N*4-1:0] cfg_dot_run = '0;
-  reg                        s_valid = 1'b0;
-  reg  [     `MTK_TAG_W-1:0] s_tag = '0;
-  reg  [    `MTK_SIDE_W-1:0] s_side = '0;
-  reg                        s_bit = 1'b0;
-  reg  [    `MTK_SOFT_W-1:0] s_soft = '0;
-  reg                        s_lock = 1'b0;
-  reg                        s_slip = 1'b0;
-  reg  [     `MTK_SNR_W-1:0] s_snr = '0;
-  reg  [    `MTK_FREQ_W-1:0] s_freq = '0;
-  wire                       ev_valid;
-  wire [      `MTK_CH_W-1:0] ev_channel;
-  wire [      `MTK_EV_W-1:0] ev_code;
-  wire [     `MTK_IDX_W-1:0] ev_index;
-  wire [     `MTK_GEN_W-1:0] ev_gen;
-  wire                       fr_valid;
-  wire [      `MTK_CH_W-1:0] fr_channel;
-  wire [   `MTK_FR_OP_W-1:0] fr_op;
-  wire [                7:0] fr_byte;
-  wire [    `MTK_BIDX_W-1:0] fr_index;
-  wire [     `MTK_IDX_W-1:0] fr_timestamp;
-  wire [    `MTK_RATE_W-1:0] fr_rate;
-  wire [    `MTK_RSSI_W-1:0] fr_rssi;
-  wire [    `MTK_FREQ_W-1:0] fr_freq;
-  wire [     `MTK_SNR_W-1:0] fr_snr;
-  wire [     `MTK_LEN_W-1:0] fr_length;
-  wire [`MTK_FR_FLAGS_W-1:0] fr_flags;
-  wire [   `MTK_ABORT_W-1:0] fr_abort;
-  wire                       st_valid;
-  wire [      `MTK_CH_W-1:0] st_channel;
-  wire                       st_busy;
-  wire                       st_lock;
-  wire                       st_squelch;
-  wire [    `MTK_RSSI_W-1:0] st_rssi;
-  wire [    `MTK_FREQ_W-1:0] st_freq;
+  reg  [             N*4-1:0] cfg_sync_err = '0;
+  reg  [             N*4-1:0] cfg_dot_run = '0;
+  bit                         drop_sent;
+  reg                         s_valid = 1'b0;
+  reg  [      `MTK_TAG_W-1:0] s_tag = '0;
+  reg  [     `MTK_SIDE_W-1:0] s_side = '0;
+  reg                         s_bit = 1'b0;
+  reg  [     `MTK_SOFT_W-1:0] s_soft = '0;
+  reg                         s_lock = 1'b0;
+  reg                         s_slip = 1'b0;
+  reg  [      `MTK_SNR_W-1:0] s_snr = '0;
+  reg  [     `MTK_FREQ_W-1:0] s_freq = '0;
+  wire                        ev_valid;
+  wire [       `MTK_CH_W-1:0] ev_channel;
+  wire [       `MTK_EV_W-1:0] ev_code;
+  wire [`MTK_EVENT_TGT_W-1:0] ev_index;
+  wire [      `MTK_GEN_W-1:0] ev_gen;
+  wire                        fr_valid;
+  wire [       `MTK_CH_W-1:0] fr_channel;
+  wire [    `MTK_FR_OP_W-1:0] fr_op;
+  wire [                 7:0] fr_byte;
+  wire [     `MTK_BIDX_W-1:0] fr_index;
+  wire [      `MTK_IDX_W-1:0] fr_timestamp;
+  wire [     `MTK_RATE_W-1:0] fr_rate;
+  wire [     `MTK_RSSI_W-1:0] fr_rssi;
+  wire [     `MTK_FREQ_W-1:0] fr_freq;
+  wire [      `MTK_SNR_W-1:0] fr_snr;
+  wire [      `MTK_LEN_W-1:0] fr_length;
+  wire [ `MTK_FR_FLAGS_W-1:0] fr_flags;
+  wire [    `MTK_ABORT_W-1:0] fr_abort;
+  wire                        st_valid;
+  wire [       `MTK_CH_W-1:0] st_channel;
+  wire                        st_busy;
+  wire                        st_lock;
+  wire                        st_squelch;
+  wire [     `MTK_RSSI_W-1:0] st_rssi;
+  wire [     `MTK_FREQ_W-1:0] st_freq;
 
   mtk_frame_sync #(
       .NUM_CHANNELS(N)
   ) dut (
       .clk         (clk),
       .rst_n       (rst_n),
-      .cfg_sync_err(cfg_sync_err),
-      .cfg_dot_run (cfg_dot_run),
       .s_valid     (s_valid),
       .s_tag       (s_tag),
       .s_side      (s_side),
@@ -277,32 +276,38 @@ module tb_frame_sync;
   task automatic drive(int ch, sym_t s);
     if (s.gen_step) gen[ch] = gen[ch] + 1;
     @(negedge clk);
-    s_valid                 = 1'b1;
-    s_tag                   = '0;
-    s_tag[`MTK_TAG_CH]      = ch[`MTK_CH_W-1:0];
-    s_tag[`MTK_TAG_IDX]     = idx[ch];
-    s_tag[`MTK_TAG_GEN]     = gen[ch];
-    s_tag[`MTK_TAG_RATE]    = rate[ch];
-    s_tag[`MTK_TAG_DPHASE]  = 2'd3;
-    s_tag[`MTK_TAG_CLR]     = s.clr;
-    s_tag[`MTK_TAG_DISCARD] = s.discard;
-    s_tag[`MTK_TAG_REACQ]   = s.reacq;
-    s_tag[`MTK_TAG_CFGPEND] = s.cfgpend;
-    s_tag[`MTK_TAG_DSTROBE] = 1'b1;
-    s_side                  = '0;
-    s_side[`MTK_SIDE_RSSI]  = 8'(idx[ch] * 3 + ch);
-    s_side[`MTK_SIDE_SQ]    = s.sq;
-    s_side[`MTK_SIDE_CLIP]  = s.clip;
-    s_side[`MTK_SIDE_FREQ]  = 16'hDEAD;
-    s_bit                   = s.data;
-    s_soft                  = s.data ? 8'd100 : -8'sd100;
-    s_lock                  = s.lock;
-    s_slip                  = s.slip;
-    s_snr                   = 8'(idx[ch] + 7 * ch);
-    s_freq                  = 16'(idx[ch] * 5 + 100 * ch);
-    seen_rec                = 1'b0;
-    seen_ev                 = 1'b0;
-    seen_st                 = 1'b0;
+    s_valid                  = 1'b1;
+    s_tag                    = '0;
+    s_tag[`MTK_TAG_CH]       = ch[`MTK_CH_W-1:0];
+    s_tag[`MTK_TAG_IDX]      = idx[ch];
+    s_tag[`MTK_TAG_GEN]      = gen[ch];
+    s_tag[`MTK_TAG_RATE]     = rate[ch];
+    s_tag[`MTK_TAG_DPHASE]   = 2'd3;
+    s_tag[`MTK_TAG_CLR]      = s.clr;
+    s_tag[`MTK_TAG_DISCARD]  = s.discard;
+    s_tag[`MTK_TAG_REACQ]    = s.reacq;
+    s_tag[`MTK_TAG_CFGPEND]  = s.cfgpend;
+    s_tag[`MTK_TAG_DSTROBE]  = 1'b1;
+    // Configuration of the channel, CRC_DROP and SQ_LEVEL random
+    drop_sent                = 1'($urandom);
+    s_tag[`MTK_TAG_SYNC_ERR] = cfg_sync_err[ch*4+:4];
+    s_tag[`MTK_TAG_DOT_RUN]  = cfg_dot_run[ch*4+:4];
+    s_tag[`MTK_TAG_CRC_DROP] = drop_sent;
+    s_tag[`MTK_TAG_SQ_LEVEL] = 8'($urandom);
+    s_side                   = '0;
+    s_side[`MTK_SIDE_RSSI]   = 8'(idx[ch] * 3 + ch);
+    s_side[`MTK_SIDE_SQ]     = s.sq;
+    s_side[`MTK_SIDE_CLIP]   = s.clip;
+    s_side[`MTK_SIDE_FREQ]   = 16'hDEAD;
+    s_bit                    = s.data;
+    s_soft                   = s.data ? 8'd100 : -8'sd100;
+    s_lock                   = s.lock;
+    s_slip                   = s.slip;
+    s_snr                    = 8'(idx[ch] + 7 * ch);
+    s_freq                   = 16'(idx[ch] * 5 + 100 * ch);
+    seen_rec                 = 1'b0;
+    seen_ev                  = 1'b0;
+    seen_st                  = 1'b0;
     for (int c = 0; c < SLOT; c++) begin
       @(negedge clk);
       s_valid = 1'b0;
@@ -373,7 +378,7 @@ module tb_frame_sync;
           end
         end
         `MTK_FR_END: begin
-          if (seen_length != s.rec_length || seen_flags != s.rec_flags ||
+          if (seen_length != s.rec_length || seen_flags != (s.rec_flags | (drop_sent << 3)) ||
               seen_snr != 8'(idx[ch] + 7 * ch)) begin
             $error("%s: END length %0d flags %0d snr %0d, expected %0d %0d %0d", where, seen_length,
                    seen_flags, seen_snr, s.rec_length, s.rec_flags, 8'(idx[ch] + 7 * ch));
@@ -393,7 +398,7 @@ module tb_frame_sync;
         $error("%s: unexpected event %0d", where, seen_ev_code);
         errors++;
       end
-    end else if (!seen_ev || seen_ev_code != s.ev_code || seen_ev_index != idx[ch] ||
+    end else if (!seen_ev || seen_ev_code != s.ev_code || seen_ev_index != idx[ch] % 16 ||
                  seen_ev_gen != gen[ch]) begin
       $error("%s: expected event %0d index %0d gen %0d, seen %0d (valid %0d) index %0d gen %0d",
              where, s.ev_code, idx[ch], gen[ch], seen_ev_code, seen_ev, seen_ev_index, seen_ev_gen);
