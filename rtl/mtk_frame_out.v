@@ -9,8 +9,6 @@ module mtk_frame_out #(
     input wire clk,
     input wire rst_n,
 
-    input wire [NUM_CHANNELS-1:0] cfg_crc_drop,
-
     input wire                       fr_valid,
     input wire [      `MTK_CH_W-1:0] fr_channel,
     input wire [   `MTK_FR_OP_W-1:0] fr_op,
@@ -23,10 +21,7 @@ module mtk_frame_out #(
     input wire [     `MTK_SNR_W-1:0] fr_snr,
     input wire [     `MTK_LEN_W-1:0] fr_length,
     input wire [`MTK_FR_FLAGS_W-1:0] fr_flags,
-    // The abort reason is not part of the output
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [   `MTK_ABORT_W-1:0] fr_abort,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     output wire [31:0] m_axis_tdata,
     output wire [ 3:0] m_axis_tkeep,
@@ -40,6 +35,7 @@ module mtk_frame_out #(
     output wire [        `MTK_CH_W-1:0] crc_fail_channel,
     output wire                         abort_valid,
     output wire [        `MTK_CH_W-1:0] abort_channel,
+    output wire [     `MTK_ABORT_W-1:0] abort_reason,
     output wire                         frame_queued_valid,
     output wire [        `MTK_CH_W-1:0] frame_queued_channel,
     output wire                         frame_sent_valid,
@@ -56,6 +52,10 @@ module mtk_frame_out #(
   localparam PAGE_ROWS = PAGES * 8;
   localparam PAGE_ADDR_W = PAGE_ID_W + ROW_W;
   localparam WRITE_PHASE = 4'd0;
+
+  // Record as held in the buffer
+  localparam REC_W = CH_IDX_W + `MTK_FR_OP_W + 8 + `MTK_BIDX_W + `MTK_IDX_W + `MTK_RATE_W +
+      `MTK_RSSI_W + `MTK_FREQ_W + `MTK_SNR_W + `MTK_LEN_W + `MTK_FR_FLAGS_W + `MTK_ABORT_W;
 
   // Header row of a page, captured at START
   localparam HDR_TS_LSB = 0;
@@ -77,65 +77,102 @@ module mtk_frame_out #(
   // Slot phase
   // ==========================================================================
   // Page and header RAM writes happen only at WRITE_PHASE of this free-running
-  // counter, and the reader uses the other 15 phases.
+  // counter, and the reader uses the other 15 phases. It counts as the
+  // register store does, from 0 in the first cycle after reset, so the event
+  // strobes of a record fall in phase 1.
   reg [`MTK_PHASE_W-1:0] phase_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      phase_reg <= {`MTK_PHASE_W{1'b0}};
+      phase_reg <= {`MTK_PHASE_W{1'b1}};
     end else begin
       phase_reg <= phase_reg + 1'b1;
     end
   end
 
-  wire                       write_phase = (phase_reg == WRITE_PHASE);
+  wire write_phase = (phase_reg == WRITE_PHASE);
 
   // ==========================================================================
   // Record buffer
   // ==========================================================================
-  reg                        rec_valid_reg;
-  reg  [       CH_IDX_W-1:0] rec_channel_reg;
-  reg  [   `MTK_FR_OP_W-1:0] rec_op_reg;
-  reg  [                7:0] rec_byte_reg;
-  reg  [    `MTK_BIDX_W-1:0] rec_index_reg;
-  reg  [     `MTK_IDX_W-1:0] rec_timestamp_reg;
-  reg  [    `MTK_RATE_W-1:0] rec_rate_reg;
-  reg  [    `MTK_RSSI_W-1:0] rec_rssi_reg;
-  reg  [    `MTK_FREQ_W-1:0] rec_freq_reg;
-  reg  [     `MTK_SNR_W-1:0] rec_snr_reg;
-  reg  [     `MTK_LEN_W-1:0] rec_length_reg;
-  reg  [`MTK_FR_FLAGS_W-1:0] rec_flags_reg;
+  // Two entries, the head registers below and a spare. A record arrives 1 to
+  // 16 clocks after the synchronizer's input at phase 8, so one that waits
+  // from phase 1 to 8 for the next write phase can meet the record of the
+  // next slot.
+  reg rec_valid_reg;
+  reg [`MTK_ABORT_W-1:0] rec_abort_reg;
+  reg [CH_IDX_W-1:0] rec_channel_reg;
+  reg [`MTK_FR_OP_W-1:0] rec_op_reg;
+  reg [7:0] rec_byte_reg;
+  reg [`MTK_BIDX_W-1:0] rec_index_reg;
+  reg [`MTK_IDX_W-1:0] rec_timestamp_reg;
+  reg [`MTK_RATE_W-1:0] rec_rate_reg;
+  reg [`MTK_RSSI_W-1:0] rec_rssi_reg;
+  reg [`MTK_FREQ_W-1:0] rec_freq_reg;
+  reg [`MTK_SNR_W-1:0] rec_snr_reg;
+  reg [`MTK_LEN_W-1:0] rec_length_reg;
+  reg [`MTK_FR_FLAGS_W-1:0] rec_flags_reg;
 
-  wire                       rec_take = rec_valid_reg && write_phase;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rec_valid_reg <= 1'b0;
-    end else if (fr_valid) begin
-      rec_valid_reg <= 1'b1;
-    end else if (rec_take) begin
-      rec_valid_reg <= 1'b0;
-    end
-  end
+  wire rec_take = rec_valid_reg && write_phase;
 
   // Channel numbers past NUM_CHANNELS never arrive
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`MTK_CH_W-1:0] fr_channel_full = fr_channel;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  wire [REC_W-1:0] fr_record = {
+    fr_channel_full[CH_IDX_W-1:0],
+    fr_op,
+    fr_byte,
+    fr_index,
+    fr_timestamp,
+    fr_rate,
+    fr_rssi,
+    fr_freq,
+    fr_snr,
+    fr_length,
+    fr_flags,
+    fr_abort
+  };
+
+  reg rec_spare_valid_reg;
+  reg [REC_W-1:0] rec_spare_reg;
+
+  wire head_load = fr_valid && (!rec_valid_reg || (rec_take && !rec_spare_valid_reg));
+  wire head_shift = rec_take && rec_spare_valid_reg;
+  wire spare_load = fr_valid && rec_valid_reg && (!rec_take || rec_spare_valid_reg);
+
   always @(posedge clk) begin
-    if (fr_valid) begin
-      rec_channel_reg   <= fr_channel_full[CH_IDX_W-1:0];
-      rec_op_reg        <= fr_op;
-      rec_byte_reg      <= fr_byte;
-      rec_index_reg     <= fr_index;
-      rec_timestamp_reg <= fr_timestamp;
-      rec_rate_reg      <= fr_rate;
-      rec_rssi_reg      <= fr_rssi;
-      rec_freq_reg      <= fr_freq;
-      rec_snr_reg       <= fr_snr;
-      rec_length_reg    <= fr_length;
-      rec_flags_reg     <= fr_flags;
+    if (!rst_n) begin
+      rec_valid_reg <= 1'b0;
+    end else if (fr_valid || rec_spare_valid_reg) begin
+      rec_valid_reg <= 1'b1;
+    end else if (rec_take) begin
+      rec_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rec_spare_valid_reg <= 1'b0;
+    end else if (spare_load) begin
+      rec_spare_valid_reg <= 1'b1;
+    end else if (rec_take) begin
+      rec_spare_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (spare_load) begin
+      rec_spare_reg <= fr_record;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (head_load || head_shift) begin
+      {rec_channel_reg, rec_op_reg, rec_byte_reg, rec_index_reg, rec_timestamp_reg,
+       rec_rate_reg, rec_rssi_reg, rec_freq_reg, rec_snr_reg, rec_length_reg, rec_flags_reg,
+       rec_abort_reg} <= head_shift ? rec_spare_reg : fr_record;
     end
   end
 
@@ -164,7 +201,7 @@ module mtk_frame_out #(
   wire alloc_ok = !(&channel_busy);
 
   wire crc_bad = rec_flags_reg[`MTK_FR_FLAG_CRCERR];
-  wire crc_drop = cfg_crc_drop[rec_channel_reg];
+  wire crc_drop = rec_flags_reg[`MTK_FR_FLAG_DROP];
 
   wire alloc_valid = rec_start && alloc_ok;
   wire [PAGE_ID_W-1:0] alloc_page_id = {rec_channel_reg, alloc_page};
@@ -198,12 +235,13 @@ module mtk_frame_out #(
   // ==========================================================================
   // Event strobes
   // ==========================================================================
-  reg                 page_ovr_valid_reg;
-  reg                 crc_fail_valid_reg;
-  reg                 abort_valid_reg;
-  reg                 frame_queued_valid_reg;
-  reg                 frame_lost_valid_reg;
-  reg [`MTK_CH_W-1:0] event_channel_reg;
+  reg                    page_ovr_valid_reg;
+  reg                    crc_fail_valid_reg;
+  reg                    abort_valid_reg;
+  reg                    frame_queued_valid_reg;
+  reg                    frame_lost_valid_reg;
+  reg [   `MTK_CH_W-1:0] event_channel_reg;
+  reg [`MTK_ABORT_W-1:0] event_reason_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -224,6 +262,7 @@ module mtk_frame_out #(
   always @(posedge clk) begin
     if (rec_take) begin
       event_channel_reg <= {{(`MTK_CH_W - CH_IDX_W) {1'b0}}, rec_channel_reg};
+      event_reason_reg  <= rec_abort_reg;
     end
   end
 
@@ -233,6 +272,7 @@ module mtk_frame_out #(
   assign crc_fail_channel     = event_channel_reg;
   assign abort_valid          = abort_valid_reg;
   assign abort_channel        = event_channel_reg;
+  assign abort_reason         = event_reason_reg;
   assign frame_queued_valid   = frame_queued_valid_reg;
   assign frame_queued_channel = event_channel_reg;
   assign frame_lost_valid     = frame_lost_valid_reg;

@@ -8,7 +8,12 @@ module mtk_frame_out_checker #(
     input logic                 rst_n,
     input logic                 fr_valid,
     input logic                 rec_valid,
+    input logic                 rec_spare_valid,
     input logic                 rec_take,
+    input logic [3:0]           phase,
+    input logic                 page_ovr_valid,
+    input logic                 crc_fail_valid,
+    input logic                 abort_valid,
     input logic [31:0]          m_axis_tdata,
     input logic [3:0]           m_axis_tkeep,
     input logic                 m_axis_tlast,
@@ -66,9 +71,23 @@ module mtk_frame_out_checker #(
   // ==========================================================================
   // Records
   // ==========================================================================
-  a_record_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) fr_valid && rec_valid |-> rec_take)
-  else $error("frame_out: record arrived before the previous one was written");
+  a_record_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n) fr_valid && rec_spare_valid |-> rec_take)
+  else $error("frame_out: record arrived with both entries of the buffer full");
+
+  a_spare_behind_head :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_spare_valid |-> rec_valid)
+  else $error("frame_out: spare entry without a head entry");
+
+  a_event_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      page_ovr_valid || crc_fail_valid || abort_valid |-> phase == 4'd1)
+  else $error("frame_out: overrun, CRC or abort strobe at phase %0d", phase);
+
+  a_event_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0({page_ovr_valid, crc_fail_valid, abort_valid}))
+  else $error("frame_out: two of the overrun, CRC and abort strobes in one cycle");
 
   // ==========================================================================
   // Page ownership
@@ -110,7 +129,12 @@ bind mtk_frame_out mtk_frame_out_checker #(
     .rst_n              (rst_n),
     .fr_valid           (fr_valid),
     .rec_valid          (rec_valid_reg),
+    .rec_spare_valid    (rec_spare_valid_reg),
     .rec_take           (rec_take),
+    .phase              (phase_reg),
+    .page_ovr_valid     (page_ovr_valid),
+    .crc_fail_valid     (crc_fail_valid),
+    .abort_valid        (abort_valid),
     .m_axis_tdata       (m_axis_tdata),
     .m_axis_tkeep       (m_axis_tkeep),
     .m_axis_tlast       (m_axis_tlast),

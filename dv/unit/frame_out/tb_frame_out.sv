@@ -53,7 +53,7 @@ module tb_frame_out #(
   logic [15:0]  fr_freq = '0;
   logic [7:0]   fr_snr = '0;
   logic [6:0]   fr_length = '0;
-  logic [2:0]   fr_flags = '0;
+  logic [3:0]   fr_flags = '0;
   logic [1:0]   fr_abort = '0;
   wire  [31:0]  m_axis_tdata;
   wire  [3:0]   m_axis_tkeep;
@@ -66,6 +66,7 @@ module tb_frame_out #(
   wire  [6:0]   crc_fail_channel;
   wire          abort_valid;
   wire  [6:0]   abort_channel;
+  wire  [1:0]   abort_reason;
   wire          frame_queued_valid;
   wire  [6:0]   frame_queued_channel;
   wire          frame_sent_valid;
@@ -77,7 +78,6 @@ module tb_frame_out #(
   ) u_dut (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .cfg_crc_drop        (cfg_crc_drop),
       .fr_valid            (fr_valid),
       .fr_channel          (fr_channel),
       .fr_op               (fr_op),
@@ -102,6 +102,7 @@ module tb_frame_out #(
       .crc_fail_channel    (crc_fail_channel),
       .abort_valid         (abort_valid),
       .abort_channel       (abort_channel),
+      .abort_reason        (abort_reason),
       .frame_queued_valid  (frame_queued_valid),
       .frame_queued_channel(frame_queued_channel),
       .frame_sent_valid    (frame_sent_valid),
@@ -112,9 +113,11 @@ module tb_frame_out #(
   // ==========================================================================
   // Reference model
   // ==========================================================================
-  // Records take effect at the write phase of the slot counter, which starts
-  // at 0 in reset; a page released by the last word of a frame is free for an
-  // allocation from the next cycle on.
+  // Records wait in a buffer of two and take effect, oldest first, at the
+  // write phase of the slot counter, which is 0 in the first cycle after
+  // reset; a page released by the last word of a frame is free for an
+  // allocation from the next cycle on. The DROP flag of the END record
+  // carries the channel's CRC_DROP.
   typedef struct {
     int              channel;
     int              end_cycle;
@@ -132,13 +135,14 @@ module tb_frame_out #(
     logic [15:0] freq;
     logic [7:0]  snr;
     logic [6:0]  length;
-    logic [2:0]  flags;
+    logic [3:0]  flags;
+    logic [1:0]  abort;
     int          arrival;
   } record_t;
 
   logic [3:0]  phase = '0;
-  bit          record_pending = 0;
-  record_t     pending;
+  record_t     pending_q[$];
+  int          records_held_max = 0;
 
   int          pages_used[N];
   bit          owns[N];
@@ -151,6 +155,7 @@ module tb_frame_out #(
   // Expected strobes for the next cycle
   bit          exp_page_ovr, exp_crc_fail, exp_abort, exp_queued, exp_lost, exp_sent;
   int          exp_channel;
+  logic [1:0]  exp_reason;
 
   // Totals
   int          count_queued = 0, count_sent = 0, count_lost = 0, count_page_ovr = 0;
@@ -191,7 +196,7 @@ module tb_frame_out #(
   endfunction
 
   task automatic model_reset();
-    record_pending = 0;
+    pending_q.delete();
     for (int c = 0; c < N; c++) begin
       pages_used[c] = 0;
       owns[c] = 0;
@@ -227,7 +232,7 @@ module tb_frame_out #(
             exp_crc_fail = 1;
             count_crc_fail++;
           end
-          if (!bad || !cfg_crc_drop[c]) begin
+          if (!bad || !r.flags[3]) begin
             expected_frames.push_back(build_frame(start_of[c], r, c));
             exp_queued = 1;
             count_queued++;
@@ -244,6 +249,7 @@ module tb_frame_out #(
         if (owns[c]) begin
           pages_used[c]--;
           exp_abort = 1;
+          exp_reason = r.abort;
           exp_lost = 1;
           count_abort++;
           count_lost++;
@@ -256,7 +262,7 @@ module tb_frame_out #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      phase <= '0;
+      phase <= 4'd15;
       model_reset();
     end else begin
       // Strobes of the previous cycle's record
@@ -269,18 +275,18 @@ module tb_frame_out #(
               frame_sent_valid});
       if ((page_ovr_valid && page_ovr_channel != exp_channel) ||
           (crc_fail_valid && crc_fail_channel != exp_channel) ||
-          (abort_valid && abort_channel != exp_channel) ||
+          (abort_valid && (abort_channel != exp_channel || abort_reason != exp_reason)) ||
           (frame_queued_valid && frame_queued_channel != exp_channel))
         fail("event channel", exp_channel, exp_channel,
              {page_ovr_channel, crc_fail_channel, abort_channel, frame_queued_channel});
       {exp_page_ovr, exp_crc_fail, exp_abort, exp_queued, exp_lost, exp_sent} = '0;
 
       // Record at the write phase, then the page released by this cycle's last word
-      if (record_pending && phase == 4'd0) begin
-        process(pending);
-        record_pending = 0;
+      if (pending_q.size() != 0 && phase == 4'd0) begin
+        process(pending_q.pop_front());
       end
       if (fr_valid) begin
+        record_t pending;
         pending.op = fr_op;
         pending.channel = fr_channel;
         pending.data = fr_byte;
@@ -292,8 +298,10 @@ module tb_frame_out #(
         pending.snr = fr_snr;
         pending.length = fr_length;
         pending.flags = fr_flags;
+        pending.abort = fr_abort;
         pending.arrival = cycle;
-        record_pending = 1;
+        pending_q.push_back(pending);
+        if (pending_q.size() > records_held_max) records_held_max = pending_q.size();
       end
       phase <= phase + 1'b1;
 
@@ -350,6 +358,8 @@ module tb_frame_out #(
   int last_record_cycle = -100;
   int min_gap = 16;
   int max_extra_gap = 8;
+  bit windows = 0;
+  int window_start = -100;
 
   typedef struct {
     bit          open;
@@ -363,9 +373,17 @@ module tb_frame_out #(
   source_t source[N];
 
   task automatic send(logic [1:0] op, int channel, logic [7:0] data = 0, logic [5:0] index = 0,
-                      logic [6:0] length = 0, logic [2:0] flags = 0);
+                      logic [6:0] length = 0, logic [3:0] flags = 0);
     int gap = min_gap + $urandom_range(max_extra_gap);
-    while (cycle - last_record_cycle < gap) @(posedge clk);
+    if (windows) begin
+      // One record per window of phases 9 to 8, anywhere inside it, as the
+      // synchronizer writes them 1 to 16 clocks after its input at phase 8
+      do @(posedge clk); while (u_dut.phase_reg != 4'd8 || cycle < window_start + 16);
+      window_start = cycle;
+      repeat ($urandom_range(15)) @(posedge clk);
+    end else begin
+      while (cycle - last_record_cycle < gap) @(posedge clk);
+    end
     fr_valid     <= 1'b1;
     fr_channel   <= channel[6:0];
     fr_op        <= op;
@@ -387,7 +405,7 @@ module tb_frame_out #(
   endtask
 
   task automatic send_start(int channel);
-    send(OP_START, channel, 0, 0, 0, {1'b0, 1'($urandom), 1'b0});
+    send(OP_START, channel, 0, 0, 0, {2'b00, 1'($urandom), 1'b0});
   endtask
 
   task automatic send_bytes(int channel, int count, int first = 0);
@@ -395,7 +413,8 @@ module tb_frame_out #(
   endtask
 
   task automatic send_end(int channel, int length, bit crc_bad);
-    send(OP_END, channel, 0, 0, length[6:0], {1'($urandom), 1'($urandom), crc_bad});
+    send(OP_END, channel, 0, 0, length[6:0], {cfg_crc_drop[channel], 1'($urandom), 1'($urandom),
+                                               crc_bad});
   endtask
 
   task automatic send_frame(int channel, int length, bit crc_bad);
@@ -456,7 +475,7 @@ module tb_frame_out #(
   task automatic drain(int limit = 200000);
     int start = cycle;
     repeat (2) @(posedge clk);
-    while ((expected_frames.size() != 0 || record_pending) && cycle - start < limit) @(posedge clk);
+    while ((expected_frames.size() != 0 || pending_q.size() != 0) && cycle - start < limit) @(posedge clk);
     repeat (LATENCY_LIMIT) @(posedge clk);
     if (expected_frames.size() != 0) fail($sformatf("frames never delivered, first ended at cycle %0d, drain from %0d", expected_frames[0].end_cycle, start), expected_frames[0].channel, 0, expected_frames.size());
   endtask
@@ -677,6 +696,7 @@ module tb_frame_out #(
   initial begin
     seed = $get_initial_random_seed();
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
+    windows = $test$plusargs("windows");
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (4) @(posedge clk);
@@ -697,6 +717,8 @@ module tb_frame_out #(
     $display("scenario %s: %0d frames queued, %0d sent, %0d lost, %0d page overruns, %0d CRC failures, %0d aborts",
              scenario, count_queued, count_sent, count_lost, count_page_ovr, count_crc_fail,
              count_abort);
+    $display("records held at once: at most %0d", records_held_max);
+    if (windows && records_held_max < 2) fail("two records never held at once", -1, 2, records_held_max);
     if (errors != 0) $fatal(1, "seed %0d scenario %s: %0d errors", seed, scenario, errors);
     $display("TEST PASSED");
     $finish;
