@@ -50,6 +50,22 @@ module mtk_rx_top #(
   wire [N-1:0]                     act_enable;
   wire [N*`MTK_RATE_W-1:0]         act_rate;
 
+  wire                             cfg_rd_valid;
+  wire [`MTK_CH_W-1:0]             cfg_rd_channel;
+  wire                             cfg_rd_enable;
+  wire [`MTK_RATE_W-1:0]           cfg_rd_rate;
+  wire                             cfg_rd_crc_drop;
+  wire [7:0]                       cfg_rd_sq_level;
+  wire [3:0]                       cfg_rd_sync_err;
+  wire [3:0]                       cfg_rd_dot_run;
+  wire                             cfg_wr_valid;
+  wire [`MTK_CH_W-1:0]             cfg_wr_channel;
+  wire                             cfg_wr_enable;
+  wire [`MTK_RATE_W-1:0]           cfg_wr_rate;
+  wire [`MTK_CH_W-1:0]             act_rd_channel;
+  wire                             act_rd_enable;
+  wire [`MTK_RATE_W-1:0]           act_rd_rate;
+
   wire [`MTK_FIFO_LEVEL_W-1:0]     in_fifo_level;
   wire [`MTK_FIFO_LEVEL_W-1:0]     frame_queue_level;
 
@@ -61,6 +77,7 @@ module mtk_rx_top #(
   wire [`MTK_CH_W-1:0]             crc_fail_channel;
   wire                             abort_valid;
   wire [`MTK_CH_W-1:0]             abort_channel;
+  wire [`MTK_ABORT_W-1:0]          abort_reason;
   wire                             frame_queued_valid;
   wire [`MTK_CH_W-1:0]             frame_queued_channel;
   wire                             frame_sent_valid;
@@ -85,7 +102,7 @@ module mtk_rx_top #(
   wire                             ev_valid;
   wire [`MTK_CH_W-1:0]             ev_channel;
   wire [`MTK_EV_W-1:0]             ev_code;
-  wire [`MTK_IDX_W-1:0]            ev_index;
+  wire [`MTK_EVENT_TGT_W-1:0]      ev_index;
   wire [`MTK_GEN_W-1:0]            ev_gen;
 
   wire                             issue_valid;
@@ -121,12 +138,24 @@ module mtk_rx_top #(
       .beat_valid        (beat_valid),
       .beat_channel      (beat_channel),
       .beat_data         (beat_data),
-      .cfg_enable        (cfg_enable),
-      .cfg_rate          (cfg_rate),
+      .cfg_rd_valid      (cfg_rd_valid),
+      .cfg_rd_channel    (cfg_rd_channel),
+      .cfg_rd_enable     (cfg_rd_enable),
+      .cfg_rd_rate       (cfg_rd_rate),
+      .cfg_rd_crc_drop   (cfg_rd_crc_drop),
+      .cfg_rd_sq_level   (cfg_rd_sq_level),
+      .cfg_rd_sync_err   (cfg_rd_sync_err),
+      .cfg_rd_dot_run    (cfg_rd_dot_run),
+      .cfg_wr_valid      (cfg_wr_valid),
+      .cfg_wr_channel    (cfg_wr_channel),
+      .cfg_wr_enable     (cfg_wr_enable),
+      .cfg_wr_rate       (cfg_wr_rate),
       .clear_req_valid   (clear_req_valid),
       .clear_req_channel (clear_req_channel),
       .act_enable        (act_enable),
-      .act_rate          (act_rate),
+      .act_rd_channel    (act_rd_channel),
+      .act_rd_enable     (act_rd_enable),
+      .act_rd_rate       (act_rd_rate),
       .ev_valid          (ev_valid),
       .ev_channel        (ev_channel),
       .ev_code           (ev_code),
@@ -152,7 +181,6 @@ module mtk_rx_top #(
   ) u_agc (
       .clk          (clk),
       .rst_n        (rst_n),
-      .cfg_sq_level (cfg_sq_level),
       .s_valid      (issue_valid),
       .s_tag        (issue_tag),
       .s_i          (issue_i),
@@ -391,8 +419,6 @@ module mtk_rx_top #(
   ) u_frame_sync (
       .clk          (clk),
       .rst_n        (rst_n),
-      .cfg_sync_err (cfg_sync_err),
-      .cfg_dot_run  (cfg_dot_run),
       .s_valid      (dec_bit_valid),
       .s_tag        (dec_bit_tag),
       .s_side       (dec_bit_side),
@@ -437,7 +463,6 @@ module mtk_rx_top #(
   ) u_frame_out (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .cfg_crc_drop         (cfg_crc_drop),
       .fr_valid             (fr_valid),
       .fr_channel           (fr_channel),
       .fr_op                (fr_op),
@@ -462,6 +487,7 @@ module mtk_rx_top #(
       .crc_fail_channel     (crc_fail_channel),
       .abort_valid          (abort_valid),
       .abort_channel        (abort_channel),
+      .abort_reason         (abort_reason),
       .frame_queued_valid   (frame_queued_valid),
       .frame_queued_channel (frame_queued_channel),
       .frame_sent_valid     (frame_sent_valid),
