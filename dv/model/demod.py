@@ -8,8 +8,9 @@ of them one input beat at a time. Levels and gains follow the demodulation
 algorithm description: 256 rms per component after the AGC, 64 rms at the
 filter input, filter gains 8 (matched), 4 (narrow pair) and 16 (wide pair).
 Arithmetic is floating point, so word lengths, tables and rounding are not
-modelled. OPTIONS holds departures from the description that the model can
-measure; all are off by default.
+modelled. OPTIONS selects the measures of the acquisition one by one; the
+defaults follow the description, and PREVIOUS restores the acquisition it
+replaced.
 """
 
 import numpy as np
@@ -41,11 +42,45 @@ GAINS = dict(
     pll_kp_acq=0.278, pll_ki_acq=0.0347, pll_kp_track=0.069, pll_ki_track=0.0022,
 )
 
-# fll_pair_9k6: band-edge pair of the FLL in acquisition at 9.6 kbaud
-# search_from_dots: a dotting run restarts the 128-symbol search timer
+# Carrier estimator: leak of the sums, coherence thresholds over the power
+# sum, smallest count of samples before an estimate, samples blanked after it
+# and leak of the in-band power. Normalised PLL: symbols of the first step and
+# the gains in radian per radian at any level.
+SLIDING = dict(
+    leak=2.0 ** -4, leak_c1=2.0 ** -4, coherence_c4=9 / 16, coherence_c16=9 / 16, min_count=24, settle=20,
+    squelch_leak=2.0 ** -6,
+)
+NORMALISED = dict(
+    first_steps=2, kp_first=2 * np.pi * 2.0 ** -3,
+    kp_acq=2 * np.pi * 2.0 ** -4, ki_acq=2 * np.pi * 2.0 ** -8,
+    kp_track=2 * np.pi * 2.0 ** -6, ki_track=2 * np.pi * 2.0 ** -11, amp_g=4,
+)
+
+# estimator: "sliding" (leaky sums judged on every sample), "window"
+# (squelch-aligned window of the previous description) or "none"
 # freq_preset: carrier word loaded at every REACQ, with the FLL held (ideal
 # frequency acquisition)
-OPTIONS = dict(fll_pair_9k6="narrow", search_from_dots=False, freq_preset=None)
+# search_from_dots: a dotting run restarts the search timer
+# inband_squelch: squelch and RSSI from the in-band power at 4 sps
+# timing_preset: timing phase loaded with the carrier estimate
+# pll_normalised: PLL error scaled by its amplitude estimate, restarted by
+# the settling symbols
+# sync_on_lock: sync found also needs LOCK
+# fll_wide_rates: rates at which the wide pair serves the FLL in acquisition
+# search_from_estimate: the settling symbols restart the search timer
+# fll_acq: FLL in acquisition mode, "acq" (acquisition gain), "track"
+# (tracking gain and narrow pair) or "hold" (no correction)
+OPTIONS = dict(
+    estimator="sliding", freq_preset=None, search_from_dots=True, inband_squelch=True,
+    timing_preset=True, pll_normalised=True, sync_on_lock=False, fll_wide_rates=(),
+    search_from_estimate=True, fll_acq="track", sliding=None, normalised=None,
+)
+
+# the acquisition before the estimator redesign
+PREVIOUS = dict(
+    estimator="window", inband_squelch=False, timing_preset=False, pll_normalised=False,
+    sync_on_lock=True, fll_wide_rates=(1, 2), search_from_estimate=False, fll_acq="acq",
+)
 
 
 # ----------------------------------------------------------------------------
@@ -79,7 +114,7 @@ def band_edge_taps(f0, width):
 # Taps are stored so that index 0 multiplies the newest input, which is
 # h(-16) in y(k) = sum h(n) x(k - 16 - n).
 MF = rrc_taps() * 8.0
-NARROW = tuple(taps * 4.0 for taps in band_edge_taps(0.5, 0.5))
+NARROW = tuple(taps * 4.0 for taps in band_edge_taps(0.625, 0.5))
 WIDE = tuple(taps * 16.0 for taps in band_edge_taps(1.0, 1.5))
 
 # FLL detector slope on random data, 4 Im(A conj B) per frequency word at
@@ -130,7 +165,10 @@ class Demodulator:
         self.g = dict(GAINS, **(gains or {}))
         self.p = dict(PARAMS, **(params or {}))
         self.o = dict(OPTIONS, **(options or {}))
+        self.s = dict(SLIDING, **(self.o["sliding"] or {}))
+        self.n = dict(NORMALISED, **(self.o["normalised"] or {}))
         self.beat = 0
+        self.index = 0
         self.weights = cic_weights(self.decimation)
         zeros = lambda dtype=float: np.zeros(count, dtype=dtype)
 
@@ -143,6 +181,8 @@ class Demodulator:
         self.squelch = zeros(bool)
         self.rssi = np.full(count, -128.0)
         self.track = zeros(bool)
+        self.gain = zeros()
+        self.inband_power = zeros()
 
         # derotator, decimator, filters
         self.freq = zeros()
@@ -151,17 +191,29 @@ class Demodulator:
         self.cic_line = np.zeros((count, 2 * self.decimation - 1), dtype=complex)
         self.line = np.zeros((count, TAPS), dtype=complex)
 
+        # carrier estimator
+        self.est_state = np.full(count, WAIT)
+        self.est_position = zeros(int)
+        self.est_sums = np.zeros((count, 6), dtype=complex)
+        self.est_count = zeros(int)
+        self.est_settle = zeros(int)
+        self.previous_sq = zeros(bool)
+        self.settling = zeros(bool)
+        self.estimates = [[] for _ in range(count)]
+
         # timing
         self.theta = zeros()
         self.tim_integ = zeros()
         self.line_power = zeros()
         self.mf_history = np.zeros((count, 4), dtype=complex)
         self.pending = [np.full(count, -1.0), np.full(count, -1.0)]
+        self.pending_settle = [zeros(bool), zeros(bool)]
 
         # PLL
         self.pll_phase = zeros()
         self.pll_integ = zeros()
         self.amplitude = zeros()
+        self.magnitude = zeros()
         self.metric = zeros()
         self.evm = zeros()
         self.symbols = zeros(int)
@@ -173,11 +225,12 @@ class Demodulator:
         self.frames = [[] for _ in range(count)]
         self.events = [[] for _ in range(count)]
         self.lock_beats = [[] for _ in range(count)]
-        self.reacquire(np.ones(count, dtype=bool))
+        self.reacquire(np.ones(count, dtype=bool), clear=True)
 
-    def reacquire(self, mask):
+    def reacquire(self, mask, clear=False):
         self.track[mask] = False
         preset = self.o["freq_preset"]
+        landed = self.est_state != WAIT
         self.freq[mask] = 0.0 if preset is None else np.broadcast_to(preset, self.count)[mask]
         self.phase[mask] = 0.0
         for correction in self.corrections:
@@ -186,7 +239,20 @@ class Demodulator:
         self.tim_integ[mask] = 0.0
         self.pending[0][mask] = -1.0
         self.pending[1][mask] = -1.0
-        for array in (self.pll_phase, self.pll_integ, self.amplitude, self.metric,
+        self.reset_pll(mask)
+
+        # The sliding sums survive a REACQ that finds no estimate given, so a
+        # search timeout on the noise ahead of a burst does not restart them.
+        restart = mask & (landed | clear) if self.o["estimator"] == "sliding" else mask
+        self.est_state[restart] = WAIT
+        self.est_position[restart] = 0
+        self.est_sums[restart] = 0.0
+        self.est_count[restart] = 0
+        self.est_settle[mask] = 0
+        self.settling[mask] = False
+
+    def reset_pll(self, mask):
+        for array in (self.pll_phase, self.pll_integ, self.amplitude, self.magnitude, self.metric,
                       self.evm, self.slip_ref):
             array[mask] = 0.0
         self.symbols[mask] = 0
@@ -202,11 +268,13 @@ class Demodulator:
         level = self.power
 
         # gain, RSSI and squelch from P before this beat's update
-        rssi = np.where(level > 0, np.round(10 * np.log10(np.maximum(level, 1e-30)
-                                                          / (2 * FULL_SCALE ** 2))), -128.0)
-        self.rssi = rssi
-        self.squelch = np.where(self.squelch, rssi > -p["sq_level"] - 3, rssi >= -p["sq_level"])
+        if not self.o["inband_squelch"]:
+            rssi = np.where(level > 0, np.round(10 * np.log10(np.maximum(level, 1e-30)
+                                                              / (2 * FULL_SCALE ** 2))), -128.0)
+            self.rssi = rssi
+            self.squelch = np.where(self.squelch, rssi > -p["sq_level"] - 3, rssi >= -p["sq_level"])
         gain = np.minimum(p["agc_target"] / np.sqrt(np.maximum(level, 1e-30) / 2.0), p["gain_max"])
+        self.gain = gain
 
         # impulse blanking; the beat after a hold is never an impulse
         holding = self.blank_count > 0
@@ -252,25 +320,168 @@ class Demodulator:
     # 4-sps rate
     # ------------------------------------------------------------------------
 
+    def inband(self, x):
+        """Squelch and RSSI from the in-band power, referred to the input."""
+        p = self.p
+        self.inband_power += (np.abs(x) ** 2 - self.inband_power) * self.s["squelch_leak"]
+        referred = self.inband_power * 16.0 / np.maximum(self.gain, 1e-30) ** 2
+        self.rssi_exact = np.where(self.inband_power > 0, 10 * np.log10(
+            np.maximum(referred, 1e-30) / (2 * FULL_SCALE ** 2)), -128.0)
+        rssi = np.round(self.rssi_exact)
+        self.rssi = rssi
+        self.squelch = np.where(self.squelch, rssi > -p["sq_level"] - 3, rssi >= -p["sq_level"])
+
+    def estimate_window(self, x):
+        """Carrier estimate over a squelch-aligned window (section 4.4)."""
+        rs = 65536.0 / (4 * self.decimation)
+        state = self.est_state
+        rising = self.squelch & ~self.previous_sq
+        self.previous_sq = self.squelch.copy()
+        track = self.track
+        state[rising] = WAIT
+        start = (state == WAIT) & self.squelch
+        state[start] = OPEN
+        self.est_position[start] = 0
+        self.est_sums[start] = 0.0
+        state[track] = IDLE
+        position = self.est_position
+
+        # sums over positions 8 to 71
+        line = self.line
+        y0, y1 = line[:, 0] ** 2, line[:, 1] ** 2
+        terms = np.stack([y0 * np.conj(y1), line[:, 0] * np.conj(line[:, 4]),
+                          line[:, 0] * np.conj(line[:, 8]), np.abs(line[:, 0]) ** 2 + 0j,
+                          np.zeros(self.count), np.zeros(self.count)], axis=1)
+        opened = state == OPEN
+        check = opened & np.isin(position, (24, 40, 56))
+        failed = check & (16 * magnitude(self.est_sums[:, 1]) < 5 * self.est_sums[:, 3].real)
+        self.est_sums[failed] = 0.0
+        position[failed] = 8
+        enter = opened & (position >= 8) & (position <= 71)
+        self.est_sums[enter] += terms[enter]
+
+        valid = np.zeros(self.count, dtype=bool)
+        estimate = np.zeros(self.count)
+        finish = (state == OPEN) & (position == 74)
+        if finish.any():
+            sums = self.est_sums[finish]
+            coherent = 16 * magnitude(sums[:, 1]) >= 7 * sums[:, 3].real
+            f1 = rs * np.angle(sums[:, 0]) / np.pi
+            g4 = rs * np.angle(-sums[:, 1]) / (2 * np.pi)
+            f4 = fold(g4 + rs * np.round((f1 - g4) / rs), rs)
+            g8 = rs * np.angle(sums[:, 2]) / (4 * np.pi)
+            f = fold(g8 + rs / 2 * np.round(2 * (f4 - g8) / rs), rs)
+            index = np.flatnonzero(finish)
+            valid[index[coherent]] = True
+            estimate[index] = np.where(coherent, f, 0.0)
+            state[index[coherent]] = SETTLE
+            self.est_settle[index[coherent]] = 24
+            self.est_sums[index[~coherent]] = 0.0
+            position[index[~coherent]] = 7
+        position[state == OPEN] += 1
+
+        settling = (state == SETTLE) & ~valid
+        self.est_settle[settling] -= 1
+        done = settling & (self.est_settle < 0)
+        state[done] = IDLE
+        self.settling = (state == SETTLE) & ~valid
+        busy = ((state == WAIT) | (state == OPEN) | (state == SETTLE)) & ~valid
+        return valid, estimate, busy
+
+    def estimate_sliding(self, x):
+        """Carrier estimate from leaky sums judged on every sample."""
+        s = self.s
+        rs = 65536.0 / (4 * self.decimation)
+        state = self.est_state
+        state[self.track] = IDLE
+        line = self.line
+        power = np.abs(line[:, 0]) ** 2
+        rotation = (-1j) ** (self.index % 4)
+        terms = np.stack([line[:, 0] * np.conj(line[:, 1]), line[:, 0] * np.conj(line[:, 4]),
+                          line[:, 0] * np.conj(line[:, 16]), power + 0j, power * rotation,
+                          np.zeros(self.count)], axis=1)
+        waiting = state == WAIT
+        leak = np.array([s["leak_c1"], s["leak"], s["leak"], s["leak"], s["leak"], 0.0])
+        self.est_sums[waiting] += (terms[waiting] - self.est_sums[waiting]) * leak
+        self.est_count[waiting] = np.minimum(self.est_count[waiting] + 1, 255)
+
+        # The angles take three more samples, with the sums held, and the
+        # estimate leaves with the third.
+        sums = self.est_sums
+        coherent = (waiting & (self.est_count >= s["min_count"])
+                    & (magnitude(sums[:, 1]) >= s["coherence_c4"] * sums[:, 3].real)
+                    & (magnitude(sums[:, 2]) >= s["coherence_c16"] * sums[:, 3].real))
+        solving = state == SOLVE
+        self.est_position[solving] += 1
+        valid = solving & (self.est_position >= 3)
+        state[coherent] = SOLVE
+        self.est_position[coherent] = 0
+        estimate = np.zeros(self.count)
+        if valid.any():
+            c = sums[valid]
+            # C1 reads low behind the CIC, by a factor that depends on the rate
+            f1 = 2 * rs * np.angle(c[:, 0]) / np.pi * C1_SCALE[self.decimation]
+            g4 = rs * np.angle(-c[:, 1]) / (2 * np.pi)
+            f4 = g4 + rs * np.round((f1 - g4) / rs)
+            g16 = rs * np.angle(c[:, 2]) / (8 * np.pi)
+            estimate[valid] = g16 + rs / 4 * np.round(4 * (f4 - g16) / rs)
+            index = np.flatnonzero(valid)
+            state[index] = SETTLE
+            self.est_settle[index] = s["settle"]
+            if self.o["timing_preset"]:
+                # symbol centres where the symbol-rate line of abs(x)^2 peaks
+                self.theta[index] = np.mod(self.index / 4.0
+                                           + np.angle(c[:, 4]) / (2 * np.pi), 1.0)
+                self.tim_integ[index] = 0.0
+                self.pending[0][index] = -1.0
+                self.pending[1][index] = -1.0
+
+        settling = (state == SETTLE) & ~valid
+        self.est_settle[settling] -= 1
+        done = settling & (self.est_settle < 0)
+        state[done] = IDLE
+        self.settling = (state == SETTLE) & ~valid
+        busy = ((state == WAIT) | (state == SOLVE) | (state == SETTLE)) & ~valid
+        return valid, estimate, busy
+
     def sample(self, x):
         g = self.g
         self.line = np.roll(self.line, 1, axis=1)
         self.line[:, 0] = x
+        if self.o["inband_squelch"]:
+            self.inband(x)
         mf = self.line @ MF
         a_narrow, b_narrow = self.line @ NARROW[0], self.line @ NARROW[1]
+
+        # carrier estimate
+        if self.o["estimator"] == "window" and self.o["freq_preset"] is None:
+            valid, estimate, busy = self.estimate_window(x)
+        elif self.o["estimator"] == "sliding" and self.o["freq_preset"] is None:
+            valid, estimate, busy = self.estimate_sliding(x)
+        else:
+            valid = busy = np.zeros(self.count, dtype=bool)
+            estimate = np.zeros(self.count)
+        for ch in np.flatnonzero(valid):
+            self.estimates[ch].append((self.beat - 1, estimate[ch], self.freq[ch]))
 
         # FLL correction, applied three samples later
         slope = self.decimation
         e_narrow = 4 * np.imag(a_narrow * np.conj(b_narrow)) / (SCALE["fll_narrow"] * slope)
-        wide = self.rate > 0 or self.o["fll_pair_9k6"] == "wide"
-        if wide:
+        if self.rate in self.o["fll_wide_rates"]:
             a_wide, b_wide = self.line @ WIDE[0], self.line @ WIDE[1]
             e_acq = 4 * np.imag(a_wide * np.conj(b_wide)) / (SCALE["fll_wide"] * slope)
             gain_acq = g["fll_acq_wide"]
         else:
             e_acq, gain_acq = e_narrow, g["fll_acq_narrow"]
         if self.o["freq_preset"] is None:
-            self.corrections[-1] = np.where(self.track, g["fll_track"] * e_narrow, gain_acq * e_acq)
+            acquiring = gain_acq * e_acq
+            if self.o["fll_acq"] == "track":
+                acquiring = g["fll_track"] * e_narrow
+            elif self.o["fll_acq"] == "hold":
+                acquiring = 0.0 * e_narrow
+            correction = np.where(self.track, g["fll_track"] * e_narrow, acquiring)
+            correction = np.where(busy, 0.0, correction)
+            self.corrections[-1] = np.where(valid, estimate, correction)
 
         # timing error from the narrow pair, normalized by its average power
         line = (a_narrow + 1j * b_narrow) * np.conj(a_narrow - 1j * b_narrow)
@@ -281,6 +492,8 @@ class Demodulator:
                                     (power - self.line_power) / 32)
         kp = np.where(self.track, g["tim_kp_track"], g["tim_kp_acq"])
         ki = np.where(self.track, g["tim_ki_track"], g["tim_ki_acq"])
+        if self.o["timing_preset"]:
+            error = np.where(busy | valid, 0.0, error)
         self.tim_integ = np.clip(self.tim_integ + ki * error, -TIMING_INTEG_LIMIT, TIMING_INTEG_LIMIT)
         previous = self.theta
         self.theta = previous + 0.25 + kp * error + self.tim_integ
@@ -292,19 +505,22 @@ class Demodulator:
         # cubic needs n - 1 to n + 2, so the symbol is formed two samples on.
         ready = self.pending[1] >= 0
         if ready.any():
-            self.symbol(np.flatnonzero(ready), self.pending[1][ready])
+            self.symbol(np.flatnonzero(ready), self.pending[1][ready], self.pending_settle[1][ready])
         self.pending[1] = self.pending[0]
+        self.pending_settle[1] = self.pending_settle[0]
         self.pending[0] = np.full(self.count, -1.0)
         crossed = np.floor(self.theta) > np.floor(previous)
         mu = (np.floor(self.theta) - previous) / np.maximum(self.theta - previous, 1e-9)
         self.pending[0][crossed] = np.clip(mu[crossed], 0.0, 1.0 - 1e-9)
+        self.pending_settle[0] = self.settling.copy()
         self.theta = np.mod(self.theta, 1.0)
+        self.index += 1
 
     # ------------------------------------------------------------------------
     # Symbol rate
     # ------------------------------------------------------------------------
 
-    def symbol(self, index, mu):
+    def symbol(self, index, mu, settle):
         g = self.g
         p = self.p
         h = self.mf_history[index]
@@ -313,20 +529,35 @@ class Demodulator:
         c2 = xm1 / 2 - x0 + x1 / 2
         c3 = -xm1 / 6 + x0 / 2 - x1 / 2 + x2 / 6
         y = ((c3 * mu + c2) * mu + c1) * mu + x0
+        y = np.where(settle, 0.0, y)
+        normalised = self.o["pll_normalised"]
+        restart = np.zeros(self.count, dtype=bool)
+        if normalised:
+            restart[index[settle]] = True
+            self.reset_pll(restart)
 
         # rotation, decision, loop
         track = self.track[index]
         y = y * np.exp(-1j * self.pll_phase[index])
         decision = np.where(y.real > 0, 1.0, -1.0)
-        error = decision * y.imag / SYMBOL_NOMINAL
-        kp = np.where(track, g["pll_kp_track"], g["pll_kp_acq"])
-        ki = np.where(track, g["pll_ki_track"], g["pll_ki_acq"])
+        n = self.symbols[index]
+        if normalised:
+            nn = self.n
+            weight = 2.0 ** -np.minimum(nn["amp_g"], np.floor(np.log2(n + 1)))
+            self.magnitude[index] += (magnitude(y) - self.magnitude[index]) * weight
+            error = decision * y.imag / np.maximum(self.magnitude[index], 1e-9)
+            kp = np.where(track, nn["kp_track"], nn["kp_acq"])
+            kp = np.where(n < nn["first_steps"], nn["kp_first"], kp)
+            ki = np.where(track, nn["ki_track"], nn["ki_acq"])
+        else:
+            error = decision * y.imag / SYMBOL_NOMINAL
+            kp = np.where(track, g["pll_kp_track"], g["pll_kp_acq"])
+            ki = np.where(track, g["pll_ki_track"], g["pll_ki_acq"])
         limit = p["pll_integ_limit"]
         self.pll_integ[index] = np.clip(self.pll_integ[index] + ki * error, -limit, limit)
         self.pll_phase[index] += kp * error + self.pll_integ[index]
 
         # averages, lock and SNR
-        n = self.symbols[index]
         weight = 2.0 ** -np.minimum(8, np.floor(np.log2(n + 1)))
         amplitude = self.amplitude[index]
         self.evm[index] += ((np.abs(y.real) - np.floor(amplitude)) ** 2 + y.imag ** 2
@@ -348,12 +579,15 @@ class Demodulator:
         self.slip_ref[index] = np.where(track & ~slip, predicted + offset / p["slip_window"],
                                         self.pll_phase[index])
 
+        # a settling symbol leaves the PLL at its reset values
+        self.reset_pll(restart)
+
         beat = self.beat - 1
         for k, ch in enumerate(index):
             if locked[k] and not was[k]:
                 self.lock_beats[ch].append(beat)
             event = self.sync[ch].symbol(int(decision[k] > 0), bool(self.squelch[ch]),
-                                         bool(locked[k]), bool(slip[k]), beat)
+                                         bool(locked[k]), bool(slip[k]), beat, bool(settle[k]))
             if event is None:
                 continue
             self.events[ch].append((event if isinstance(event, str) else "frame", beat))
@@ -373,6 +607,20 @@ class Demodulator:
         return self.freq[ch] + turns * 9600.0 / self.decimation * 65536.0 / 38400.0
 
 
+def magnitude(z):
+    """Magnitude as max + min / 2 of the absolute components."""
+    a, b = np.abs(z.real), np.abs(z.imag)
+    return np.maximum(a, b) + np.minimum(a, b) / 2
+
+
+def fold(f, rs):
+    return np.mod(f + rs, 2 * rs) - rs
+
+
+WAIT, OPEN, SETTLE, IDLE, SOLVE = 0, 1, 2, 3, 4
+C1_SCALE = {1: 1.0, 2: 21 / 16, 4: 23 / 16}
+
+
 # ----------------------------------------------------------------------------
 # Frame synchronizer, one channel
 # ----------------------------------------------------------------------------
@@ -390,7 +638,7 @@ class FrameSync:
         self.run = 0
         self.count = 0
 
-    def symbol(self, bit, squelch, locked, slip, beat):
+    def symbol(self, bit, squelch, locked, slip, beat, settle=False):
         """Returns None, "start", a frame dict, or the reason of a REACQ."""
         p = self.p
         self.run = self.run + 1 if self.count and bit != (self.history & 1) else 1
@@ -402,13 +650,14 @@ class FrameSync:
         if self.state == "frame":
             return self.frame_symbol(bit, squelch, locked, slip)
 
-        if self.state == "idle" and (squelch or dotting):
+        restart = settle and self.o["search_from_estimate"]
+        if self.state == "idle" and (squelch or dotting or restart):
             self.state = "search"
             self.searched = 0
         if self.state != "search":
             return "timeout" if slip else None
         self.searched += 1
-        if dotting and self.o["search_from_dots"]:
+        if (dotting and self.o["search_from_dots"]) or restart:
             self.searched = 1
 
         errors = min(p["sync_err"], 3)
@@ -423,7 +672,7 @@ class FrameSync:
                     polarity = 0
                 elif bit_errors(window, airframe.SYNC_WORD ^ 0xFFFF) <= errors and old != q % 2:
                     polarity = 1
-        if polarity is not None and squelch and locked:
+        if polarity is not None and squelch and (locked or not self.o["sync_on_lock"]):
             self.state = "frame"
             self.inverted = polarity
             self.bits = []

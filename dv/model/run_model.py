@@ -5,8 +5,12 @@
 
 import argparse
 import os
+
+os.environ.setdefault("OPENBLAS_NUM_THREADS", "1")
+os.environ.setdefault("OMP_NUM_THREADS", "1")
 import re
 import time
+from multiprocessing import Pool
 
 import numpy as np
 
@@ -23,20 +27,21 @@ MAKE_TARGET = "make demod-model"
 SECTION_TITLE = "10 Model results"
 DOC = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "doc",
                    "demodulator.rst")
+WORKERS = 3
 
-# Model configurations: the description as written, the same with the carrier
-# frequency known (loaded at every REACQ, FLL held), with the search timer
-# also restarted by every dotting run, and with both amendments that keep a
-# real FLL (wide pair at 9.6 kbaud, search timer restarted by dotting runs).
+# Model configurations: the acquisition of sections 3 to 8 as designed, the
+# description before the redesign (squelch-aligned carrier window, wide-band
+# squelch, sync found on LOCK), and the design with one measure taken back.
+DESIGN = {}
 CONFIGS = [
-    ("As described", {}),
-    ("Frequency known", dict(known_frequency=True)),
-    ("Frequency known, timer", dict(known_frequency=True, search_from_dots=True)),
-    ("Wide pair, timer", dict(fll_pair_9k6="wide", search_from_dots=True)),
+    ("As designed", DESIGN),
+    ("Previous description", demod.PREVIOUS),
+    ("No timing preset", dict(DESIGN, timing_preset=False)),
+    ("PLL not normalised", dict(DESIGN, pll_normalised=False)),
+    ("Sync found on LOCK", dict(DESIGN, sync_on_lock=True)),
+    ("FLL acquisition gain", dict(DESIGN, fll_acq="acq", fll_wide_rates=(1, 2))),
 ]
-BER_CONFIGS = ("As described", "Frequency known, timer")
-TOLERANCES = (0.01, 0.02, 0.04)         # frequency error, in symbol rates
-TOLERANCE_TRIALS = 100
+BER_CONFIGS = ("As designed",)
 
 
 # ----------------------------------------------------------------------------
@@ -48,7 +53,10 @@ def corners(rng, trial):
 
 
 def spread(rng, trial):
-    return float(rng.uniform(-2400, 2400)), float(rng.uniform(-100, 100))
+    freq = float(rng.uniform(-2400, 2400))
+    if trial % 10 == 9:
+        freq = 2400.0 if trial % 20 == 9 else -2400.0
+    return freq, float(rng.uniform(-100, 100))
 
 
 def centred(rng, trial):
@@ -88,8 +96,19 @@ def run(rate, inputs, options=None, gains=None):
 
 def score(model, sent, rate):
     spb = 4 << rate
-    result = dict(count=len(sent), acquired=0, bits=0, errors=0, lock=[], delay=[])
+    result = dict(count=len(sent), acquired=0, bits=0, errors=0, lock=[], delay=[], land=[],
+                  miss=[], opposite=0)
+    baud = channel.BAUD[rate]
     for trial, frame in enumerate(sent):
+        estimates = [e for e in model.estimates[trial] if e[0] >= frame["start"] - 4 * spb]
+        if estimates:
+            beat, estimate, word = estimates[0]
+            miss = ((word + estimate) * 38400.0 / 65536.0 - frame["freq"]) / baud
+            result["land"].append((beat - frame["start"]) / spb)
+            result["miss"].append(abs(miss))
+            result["opposite"] += int(abs(miss) > 0.5)
+        else:
+            result["land"].append(np.inf)
         hits = [f for f in model.frames[trial] if 0 <= f["timestamp"] - frame["sync_end"] <= 9 * spb]
         if hits:
             result["acquired"] += 1
@@ -104,18 +123,21 @@ def score(model, sent, rate):
     return result
 
 
-def measure(rate, count, ebn0, offsets, length, seed, options=None, batch=100):
+def measure(rate, count, ebn0, offsets, length, seed, options=None, batch=250):
+    jobs = [(rate, min(batch, count - first), ebn0, offsets, length, seed + first, options)
+            for first in range(0, count, batch)]
+    return merge(POOL.map(measure_batch, jobs))
+
+
+def measure_batch(job):
+    rate, count, ebn0, offsets, length, seed, options = job
+    inputs, sent = make_trials(rate, count, ebn0, offsets, length, seed)
+    return score(run(rate, inputs, options), sent, rate)
+
+
+def merge(results):
     total = None
-    for first in range(0, count, batch):
-        inputs, sent = make_trials(rate, min(batch, count - first), ebn0, offsets, length,
-                                   seed + first)
-        opts = dict(options or {})
-        error = opts.pop("frequency_error", 0.0) * channel.BAUD[rate]
-        if opts.pop("known_frequency", False):
-            signs = np.where(np.arange(len(sent)) % 2 == 0, 1.0, -1.0)
-            presets = np.array([f["freq"] for f in sent]) + error * signs
-            opts["freq_preset"] = presets * 65536.0 / 38400.0
-        result = score(run(rate, inputs, opts), sent, rate)
+    for result in results:
         if total is None:
             total = result
         else:
@@ -125,7 +147,14 @@ def measure(rate, count, ebn0, offsets, length, seed, options=None, batch=100):
 
 
 def false_starts(symbols, channels, options=None, seed=5):
-    """Frame starts on noise at 9.6 kbaud with the squelch open."""
+    """Frame starts and carrier estimates on noise at 9.6 kbaud, squelch open."""
+    jobs = [(symbols, channels // WORKERS, options, seed + k) for k in range(WORKERS)]
+    results = POOL.map(false_starts_batch, jobs)
+    return sum(r[0] for r in results), sum(r[1] for r in results), channels // WORKERS * WORKERS
+
+
+def false_starts_batch(job):
+    symbols, channels, options, seed = job
     rng = np.random.default_rng(seed)
     n = symbols * 4
     model = demod.Demodulator(channels, 0, options=options)
@@ -136,7 +165,48 @@ def false_starts(symbols, channels, options=None, seed=5):
         block = block.reshape(channels, -1)
         for k in range(block.shape[1]):
             model.step(block[:, k])
-    return sum(1 for events in model.events for e, _ in events if e == "start")
+    starts = sum(1 for events in model.events for e, _ in events if e == "start")
+    estimates = sum(len(e) for e in model.estimates)
+    return starts, estimates
+
+
+def squelch_batch(job):
+    """In-band RSSI of noise, and the squelch on noise and on bursts."""
+    rate, count, seed, options = job
+    rng = np.random.default_rng(seed)
+    spb = 4 << rate
+    noise = channel.noise_power(SQUELCH_BURST_DBFS, channel.BAUD[rate], 10.0)
+    silent = rng.standard_normal((count, 400 * spb)) + 1j * rng.standard_normal((count, 400 * spb))
+    silent = np.round(silent * np.sqrt(noise / 2))
+    model = demod.Demodulator(count, rate, options=options)
+    rssi = []
+    for k in range(silent.shape[1]):
+        model.step(silent[:, k])
+        if k >= 100 * spb and k % spb == 0:
+            rssi.append(10.0 ** (model.rssi_exact / 10.0))
+    level = int(np.ceil(10 * np.log10(np.mean(rssi))))
+
+    # squelch 3 dB or more above the noise, then noise alone and bursts
+    params = dict(sq_level=-(level + 3))
+    model = demod.Demodulator(count, rate, options=options, params=params)
+    opened = 0
+    for k in range(silent.shape[1]):
+        model.step(silent[:, k])
+        if k >= 100 * spb:
+            opened += int(model.squelch.sum())
+    inputs, sent = make_trials(rate, count, 10.0, spread, 4, seed + 1, level=SQUELCH_BURST_DBFS)
+    model = demod.Demodulator(count, rate, options=options, params=params)
+    first = np.full(count, np.inf)
+    begin = np.array([s["start"] for s in sent])
+    for k in range(inputs.shape[1]):
+        model.step(inputs[:, k])
+        newly = model.squelch & np.isinf(first) & (k >= begin)
+        first[newly] = k
+    delay = np.array([(first[t] - s["start"]) / spb for t, s in enumerate(sent)])
+    return level, opened / (count * 300 * spb), delay
+
+
+SQUELCH_BURST_DBFS = -25.0
 
 
 # ----------------------------------------------------------------------------
@@ -157,55 +227,68 @@ def lock_text(result):
 
 
 def main():
+    global POOL
     parser = argparse.ArgumentParser(description="Measure the reference demodulator")
-    parser.add_argument("--trials", type=int, default=300, help="bursts per acquisition figure")
+    parser.add_argument("--bursts", type=int, default=1000,
+                        help="bursts per rate for the design as written")
+    parser.add_argument("--trials", type=int, default=300,
+                        help="bursts per rate for the other configurations")
     parser.add_argument("--ber-frames", type=int, default=200, help="64-byte frames per BER point")
     parser.add_argument("--noise-symbols", type=int, default=25000, help="per noise channel")
+    parser.add_argument("--noise-channels", type=int, default=48)
     parser.add_argument("--write-doc", action="store_true", help="rewrite the model results section")
     args = parser.parse_args()
     start = time.time()
+    POOL = Pool(WORKERS)
     configs = dict(CONFIGS)
     report = dict(acq=[], ber=[], noise=None, args=args)
 
     for name, options in CONFIGS:
+        count = args.bursts if name == "As designed" else args.trials
         for rate in (0, 1, 2):
-            result = measure(rate, args.trials, 10.0, spread, 4, 100 + rate, options)
+            result = measure(rate, count, 10.0, spread, 4, 100 + rate, options)
             report["acq"].append((name, rate, result))
-            print("acquisition %-24s %s kbaud: %5.1f %% of %d, lock %s symbols, "
+            print("acquisition %-22s %s kbaud: %5.1f %% of %d, lock %s symbols, "
                   "timestamp %s symbols  [%.0f s]" % (
                       name, RATE_NAMES[rate], percent(result), result["count"],
                       lock_text(result), delay_text(result), time.time() - start), flush=True)
-
-    report["tolerance"] = []
-    for error in TOLERANCES:
-        row = []
-        for rate in (0, 1, 2):
-            options = dict(configs["Frequency known, timer"], frequency_error=error)
-            result = measure(rate, TOLERANCE_TRIALS, 10.0, spread, 4, 200 + rate, options)
-            row.append(result)
-            print("tolerance %.2f of the symbol rate, %s kbaud: %5.1f %%  [%.0f s]" % (
-                error, RATE_NAMES[rate], percent(result), time.time() - start), flush=True)
-        report["tolerance"].append((error, row))
+            if name == "As designed":
+                print("estimate %s kbaud: %s" % (RATE_NAMES[rate], " ".join(
+                    "%s %s" % pair for pair in zip(ESTIMATE_COLUMNS[1:], estimate_row(result)))),
+                    flush=True)
 
     for name in BER_CONFIGS:
-        for label, offsets in (("0 Hz, 0 ppm", centred), ("+-2.4 kHz, +-100 ppm", corners)):
+        for rate, label, offsets in ((0, "0 Hz, 0 ppm", centred),
+                                     (0, "+-2.4 kHz, +-100 ppm", corners),
+                                     (2, "+-2.4 kHz, +-100 ppm", corners)):
             for ebn0 in (4.0, 6.0, 7.0, 8.0):
-                result = measure(0, args.ber_frames, ebn0, offsets, 64, 300 + int(ebn0),
-                                 configs[name])
-                report["ber"].append((name, label, ebn0, result))
-                print("BER %-24s %-22s %4.1f dB: %s of %d bits (%d frames), theory %.2e, "
-                      "limit %.2e  [%.0f s]" % (name, label, ebn0, ber_text(result), result["bits"],
-                                                result["acquired"], bpsk_ber(ebn0),
-                                                bpsk_ber(ebn0 - BER_MARGIN_DB),
+                if rate == 2 and ebn0 != 7.0:
+                    continue
+                result = measure(rate, args.ber_frames, ebn0, offsets, 64, 300 + int(ebn0),
+                                 configs[name], batch=50)
+                report["ber"].append((name, rate, label, ebn0, result))
+                print("BER %s kbaud %-22s %4.1f dB: %s of %d bits (%d frames), theory %.2e, "
+                      "limit %.2e  [%.0f s]" % (RATE_NAMES[rate], label, ebn0, ber_text(result),
+                                                result["bits"], result["acquired"],
+                                                bpsk_ber(ebn0), bpsk_ber(ebn0 - BER_MARGIN_DB),
                                                 time.time() - start), flush=True)
 
-    channels = 16
-    starts = false_starts(args.noise_symbols, channels)
-    report["noise"] = (starts, args.noise_symbols * channels)
-    print("false starts: %d in %d noise symbols, %.2f per 100,000  [%.0f s]" % (
-        starts, args.noise_symbols * channels, starts * 1e5 / (args.noise_symbols * channels),
-        time.time() - start), flush=True)
+    starts, estimates, channels = false_starts(args.noise_symbols, args.noise_channels, DESIGN)
+    symbols = args.noise_symbols * channels
+    report["noise"] = (starts, estimates, symbols)
+    print("false starts: %d in %d noise symbols, %.2f per 100,000; %d carrier estimates  "
+          "[%.0f s]" % (starts, symbols, starts * 1e5 / symbols, estimates, time.time() - start),
+          flush=True)
 
+    report["squelch"] = POOL.map(squelch_batch, [(rate, 100, 400 + rate, DESIGN)
+                                                 for rate in (0, 1, 2)])
+    for rate, (level, opened, delay) in zip((0, 1, 2), report["squelch"]):
+        print("squelch %s kbaud: noise reads %d dBFS, open %.4f %% of the noise samples, "
+              "opens on %d of %d bursts, by symbol %.1f (median) and %.1f (max)  [%.0f s]" % (
+                  RATE_NAMES[rate], level, 100 * opened, np.isfinite(delay).sum(), len(delay),
+                  np.median(delay), np.max(delay), time.time() - start), flush=True)
+
+    POOL.close()
     if args.write_doc:
         write_section(report)
 
@@ -242,42 +325,14 @@ def table(header, rows):
 
 
 def ber_summary(rows):
-    text = []
-    for name in BER_CONFIGS:
-        points = [(ebn0, r) for n, _, ebn0, r in rows if n == name]
-        measured = [(ebn0, r) for ebn0, r in points if r["bits"] >= 8000]
-        over = [ebn0 for ebn0, r in measured
-                if r["errors"] / r["bits"] > bpsk_ber(ebn0 - BER_MARGIN_DB)]
-        if not measured:
-            text.append('In the configuration "%s" no point has enough bits.' % name)
-        elif over:
-            text.append('In the configuration "%s", %d of %d judged points exceed the '
-                        'limit.' % (name, len(over), len(measured)))
-        elif len(measured) == 1:
-            text.append('In the configuration "%s", the only judged point is within the '
-                        'limit.' % name)
-        else:
-            text.append('In the configuration "%s", all %d judged points are within the '
-                        'limit.' % (name, len(measured)))
-    return wrap(" ".join(text))
-
-
-def tolerance_summary(report, acq):
-    passing = [error for error, row in report["tolerance"]
-               if min(percent(r) for r in row) >= 100 * ACQ_TARGET]
-    lock = max(np.percentile(np.nan_to_num(acq[("Frequency known, timer", rate)]["lock"],
-                                           posinf=1e9), 90) for rate in (0, 1, 2))
-    budget = airframe.SYNC_END_SYMBOL + 4.5 - lock
-    if not passing:
-        return ("Even the smallest error of the table fails the target at some rate, so a "
-                "frequency acquisition must come closer than %.2f of the symbol rate."
-                % min(TOLERANCES))
-    return ("An error of %.2f of the symbol rate still meets the target at every rate. "
-            "With the 90th percentile lock time of the table above, a frequency "
-            "acquisition that comes that close within about %.0f symbols of the burst "
-            "start, together with a search timer restarted by dotting runs, would meet "
-            "the target. The described FLL does not, with either pair at 9.6 kbaud."
-            % (max(passing), budget))
+    measured = [(ebn0, r) for _, _, _, ebn0, r in rows if r["bits"] >= 8000]
+    over = [ebn0 for ebn0, r in measured
+            if r["errors"] / r["bits"] > bpsk_ber(ebn0 - BER_MARGIN_DB)]
+    if not measured:
+        return "No point has enough bits to be judged."
+    if over:
+        return "%d of the %d judged points exceed the limit." % (len(over), len(measured))
+    return "All %d judged points are within the limit." % len(measured)
 
 
 def wrap(text, width=76):
@@ -291,107 +346,117 @@ def wrap(text, width=76):
     return "\n".join(lines + [line])
 
 
+ESTIMATE_COLUMNS = ["Rate", "Landing median", "90th", "99th", "Max", "Error rms",
+                    "99th", "Max", "Wrong turn"]
+
+
+def estimate_row(result):
+    land = np.array(result["land"])
+    landed = land[np.isfinite(land)]
+    miss = np.array(result["miss"])
+    right = miss[miss <= 0.5]
+    row = ["%.1f" % np.percentile(landed, q) for q in (50, 90, 99)] + ["%.1f" % landed.max()]
+    row += ["%.4f" % np.sqrt(np.mean(right ** 2)), "%.4f" % np.percentile(right, 99),
+            "%.4f" % right.max(), "%d" % result["opposite"]]
+    if len(landed) < len(land):
+        row[-1] += ", %d none" % (len(land) - len(landed))
+    return row
+
+
 def section_text(report):
     args = report["args"]
     acq = {(name, rate): result for name, rate, result in report["acq"]}
-    described = [percent(acq[("As described", rate)]) for rate in (0, 1, 2)]
-    known = [percent(acq[("Frequency known", rate)]) for rate in (0, 1, 2)]
-    timer = [percent(acq[("Frequency known, timer", rate)]) for rate in (0, 1, 2)]
-    delays = sum((r["delay"] for r in acq.values()), [])
-    starts, symbols = report["noise"]
+    design = [percent(acq[("As designed", rate)]) for rate in (0, 1, 2)]
+    delays = acq[("As designed", 0)]["delay"] + acq[("As designed", 1)]["delay"] \
+        + acq[("As designed", 2)]["delay"]
+    starts, estimates, symbols = report["noise"]
 
     acq_rows = []
     for name, _ in CONFIGS:
-        row = [name]
+        row = [name, str(acq[(name, 0)]["count"])]
         for rate in (0, 1, 2):
             result = acq[(name, rate)]
             row.append("%.1f (%s)" % (percent(result), lock_text(result)))
         acq_rows.append(row)
     ber_rows = []
-    for name, label, ebn0, result in report["ber"]:
-        ber_rows.append([name, label, "%.0f" % ebn0, "%.2e" % bpsk_ber(ebn0),
+    for name, rate, label, ebn0, result in report["ber"]:
+        ber_rows.append([RATE_NAMES[rate], label, "%.0f" % ebn0, "%.2e" % bpsk_ber(ebn0),
                          "%.2e" % bpsk_ber(ebn0 - BER_MARGIN_DB), ber_text(result),
                          str(result["bits"])])
+    squelch_rows = []
+    for rate, (level, opened, delay) in zip((0, 1, 2), report["squelch"]):
+        squelch_rows.append([RATE_NAMES[rate], "%d" % level, "%.4f" % (100 * opened),
+                             "%d of %d" % (np.isfinite(delay).sum(), len(delay)),
+                             "%.1f" % np.median(delay), "%.1f" % np.max(delay)])
 
-    verdict = "misses" if min(described) < 100 * ACQ_TARGET else "meets"
+    verdict = "meets" if min(design) >= 100 * ACQ_TARGET else "misses"
     parts = [
         SECTION_TITLE, "=" * len(SECTION_TITLE), "",
-        "The reference model follows sections 1 to 9 in floating point, without the",
-        "word lengths, tables and rounding of the RTL, and runs bursts from the",
-        "channel synthesizer. Each burst follows a stretch of noise of 16 to 200",
-        "symbols, so the squelch is already open when the preamble starts. Every",
-        "figure in this section was measured by ``%s``." % MAKE_TARGET, "",
-        "Four configurations are compared. The first is the description as written.",
-        "The second loads the true carrier offset into the frequency word at every",
-        "REACQ and holds the FLL, which shows the rest of the chain with an ideal",
-        "frequency acquisition. The third also restarts the 128-symbol search timer",
-        "at every dotting run. The fourth keeps the FLL but uses the wide pair in",
-        "acquisition at 9.6 kbaud and restarts the search timer at every dotting run.",
-        "",
+        wrap("The reference model follows sections 1 to 9 in floating point, without "
+             "the word lengths, tables and rounding of the RTL, and runs bursts from the "
+             "channel synthesizer. Each burst follows a stretch of noise of 16 to 200 "
+             "symbols, with a random timing and carrier phase, at -25 dBFS with the "
+             "squelch at its reset level (SQ_LEVEL 60), so the squelch is open on the "
+             "noise ahead of the burst. Every figure in this section was measured by "
+             "``%s``." % MAKE_TARGET), "",
+        wrap("Six configurations are compared. The first is the design as described in "
+             "sections 3 to 9. The second is the description before the acquisition "
+             "was revised: the carrier window of 16 symbols aligned on the wide-band "
+             "squelch, six settling symbols, the PLL gain set by the input level and "
+             "sync found waiting for LOCK. The other four each take one measure back "
+             "from the design: the timing preset of section 4.4.3, the amplitude "
+             "normalisation of section 7.1, the release of sync found from LOCK "
+             "(section 8.1), and the FLL in acquisition at its former gain with the "
+             "wide pair at 4.8 and 2.4 kbaud."), "",
         "10.1 Acquisition",
         "----------------", "",
-        "The share of bursts delivered, in percent, is listed below for %d bursts" % args.trials,
-        "per figure with 4-byte payloads at 10 dB Eb/N0, carrier offsets uniform over",
-        "+-2.4 kHz and clock offsets uniform over +-100 ppm. The lock time in",
-        "parentheses is the median and the 90th percentile, in symbols from the",
-        "first preamble symbol to LOCK. Never means that fewer than half, or fewer",
-        "than 90 %, of the bursts locked after their start.", "",
-        table(["Configuration", "9.6 kbaud", "4.8 kbaud", "2.4 kbaud"], acq_rows),
-        "The description as written %s the target of %.0f %% acquisition from the" % (
-            verdict, 100 * ACQ_TARGET),
-        "32-symbol preamble. With the frequency known, the timing loop, the PLL and",
-        "the synchronizer of sections 6 to 8 deliver %.1f to %.1f %% of the bursts," % (
-            min(timer), max(timer)),
-        "once the search timer is restarted by dotting runs, so the frequency",
-        "acquisition is what fails. Without that restart the search timeout falls",
-        "inside a preamble in %.0f to %.0f %% of the bursts, because the squelch is" % (
-            100 - max(known), 100 - min(known)),
-        "open on the noise and the timer runs from the first open symbol.", "",
-        wrap("The FLL cannot remove offsets of up to 2.4 kHz within the preamble for "
-             "three reasons. In the model the narrow pair gives no error on the "
-             "preamble, because its two tones fall symmetrically into the upper and "
-             "lower lobes, so 4 Im(A conj(B)) is zero at any offset up to 0.25 of the "
-             "symbol rate. Section 6.1 expects a response that peaks at 0.125, and the "
-             "model follows the filters of section 5. The loop sees its own corrections "
-             "only after the filter delay of 16 samples and the three samples of "
-             "section 4.2, which limits its bandwidth to a few percent of the symbol "
-             "rate. At 10 dB Eb/N0 the AGC also takes in noise of 0.4 (9.6 kbaud) to "
-             "1.6 (2.4 kbaud) times the signal power in its 38.4 kHz band, so the "
-             "in-band signal at the filters is 1.5 to 4 dB below the level at which the "
-             "gains are stated."), "",
-        "The share of bursts delivered when the frequency word is loaded with an",
-        "error of a fraction of the symbol rate, the FLL held and the search timer",
-        "restarted by dotting runs, is listed below (%d bursts per figure, signs" % (
-            TOLERANCE_TRIALS),
-        "alternating). It shows how close a frequency acquisition must come before",
-        "the PLL of section 7 takes over.", "",
-        table(["Error", "9.6 kbaud", "4.8 kbaud", "2.4 kbaud"],
-              [["%.2f of the symbol rate" % error] + ["%.1f" % percent(r) for r in row]
-               for error, row in report["tolerance"]]),
-        wrap(tolerance_summary(report, acq)), "",
-        "The delay from the beat that carries the centre of the last sync symbol to",
-        "the TIMESTAMP beat is %.2f symbols on average (%.2f to %.2f) over the" % (
-            np.mean(delays), min(delays), max(delays)),
-        "delivered bursts.", "",
+        wrap("The share of bursts delivered, in percent, is listed below with 4-byte "
+             "payloads at 10 dB Eb/N0, carrier offsets uniform over +-2.4 kHz with "
+             "every tenth burst at one of the extremes, and clock offsets uniform over "
+             "+-100 ppm. The lock time in parentheses is the median and the 90th "
+             "percentile, in symbols from the first preamble symbol to LOCK."), "",
+        table(["Configuration", "Bursts", "9.6 kbaud", "4.8 kbaud", "2.4 kbaud"], acq_rows),
+        wrap("The design %s the target of %.0f %% of frames acquired from the 32-symbol "
+             "preamble at every rate, with %.1f, %.1f and %.1f %% at 9.6, 4.8 and 2.4 "
+             "kbaud." % (verdict, 100 * ACQ_TARGET, design[0], design[1], design[2])), "",
+        wrap("The carrier estimates of the design are listed below, from the same "
+             "bursts. The landing is the symbol of the burst, counted from the first "
+             "preamble symbol at the input, at which the estimate leaves the estimator. "
+             "The error is the carrier offset left after the estimate, in units of the "
+             "symbol rate, over the bursts whose estimate took the right whole turn. "
+             "Wrong turn counts the estimates more than half a symbol rate off."), "",
+        table(ESTIMATE_COLUMNS, [[RATE_NAMES[rate]] + estimate_row(acq[("As designed", rate)])
+                                 for rate in (0, 1, 2)]),
+        wrap("The delay from the beat that carries the centre of the last sync symbol "
+             "to the TIMESTAMP beat is %.2f symbols on average (%.2f to %.2f) over the "
+             "delivered bursts of the design." % (np.mean(delays), min(delays),
+                                                  max(delays))), "",
         "10.2 Bit error rate",
         "-------------------", "",
-        "The bit error rate over the payloads of delivered 64-byte frames at",
-        "9.6 kbaud is listed below, %d frames per point, next to coherent BPSK and" % (
-            args.ber_frames),
-        "the requirement's limit (theory at 1 dB less Eb/N0). The extremes alternate",
-        "between +-2.4 kHz and +-100 ppm, and points with fewer than 8,000 bits",
-        "are not judged.", "",
-        table(["Configuration", "Offsets", "Eb/N0 dB", "Theory", "Limit", "Model", "Bits"],
-              ber_rows),
+        wrap("The bit error rate over the payloads of delivered 64-byte frames is "
+             "listed below, %d frames per point, next to coherent BPSK and the "
+             "requirement's limit (theory at 1 dB less Eb/N0). At the extremes the "
+             "bursts take the four combinations of +-2.4 kHz and +-100 ppm in turn, "
+             "and points with fewer than 8,000 bits are not judged." % args.ber_frames), "",
+        table(["Rate", "Offsets", "Eb/N0 dB", "Theory", "Limit", "Model", "Bits"], ber_rows),
         ber_summary(report["ber"]), "",
-        "10.3 False starts",
-        "-----------------", "",
-        wrap("The described configuration, on 16 channels of noise alone at -40 dBFS "
-             "with the squelch open (SQ_LEVEL 60) and the reset values of DOT_RUN and "
-             "SYNC_ERR, made %d frame %s in %s symbols at 9.6 kbaud. That is %.2f per "
-             "100,000 symbols, against the limit of %.0f." % (
-                 starts, "start" if starts == 1 else "starts", format(symbols, ","),
-                 starts * 1e5 / symbols, FALSE_START_LIMIT)), "",
+        "10.3 False starts and squelch",
+        "-----------------------------", "",
+        wrap("On %d channels of noise alone at -40 dBFS at 9.6 kbaud, with the "
+             "squelch open (SQ_LEVEL 60) and the reset values of DOT_RUN and SYNC_ERR, "
+             "the design made %d frame %s in %s symbols, %.2f per 100,000 symbols "
+             "against the limit of %.0f. The carrier estimator gave %d estimates on "
+             "the same noise." % (
+                 args.noise_channels // WORKERS * WORKERS, starts,
+                 "start" if starts == 1 else "starts", format(symbols, ","),
+                 starts * 1e5 / symbols, FALSE_START_LIMIT, estimates)), "",
+        wrap("The squelch was measured on 100 channels per rate. The in-band RSSI of "
+             "noise alone at the level of a 10 dB Eb/N0 burst at -25 dBFS was read "
+             "first, and SQ_LEVEL was then set 3 dB above it. The share of the noise "
+             "samples with the squelch open and the symbol of the preamble at which "
+             "the squelch opened on such bursts are listed below."), "",
+        table(["Rate", "Noise RSSI dBFS", "Open on noise (%)", "Bursts opened",
+               "Median symbol", "Latest symbol"], squelch_rows),
     ]
     return "\n".join(parts)
 
