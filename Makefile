@@ -106,9 +106,14 @@ pnr:
 	-$(MAKE) --no-print-directory -k pnr-synth pnr-layout pnr-equiv gate-sim
 	python3 pnr/check_reports.py $(PNR_BUILD)
 
+# Synthesis and the equivalence reference read one copy of the sources, so
+# that edits made during a run cannot split them.
 pnr-synth:
-	rm -rf $(PNR_BUILD)/synth
-	mkdir -p $(PNR_BUILD)/synth
+	rm -rf $(PNR_BUILD)/synth $(PNR_BUILD)/src
+	mkdir -p $(PNR_BUILD)/synth $(PNR_BUILD)/src/dv/models $(PNR_BUILD)/src/syn
+	cp -r rtl $(PNR_BUILD)/src/rtl
+	cp dv/models/macros_blackbox.v $(PNR_BUILD)/src/dv/models/
+	cp syn/mtk_rx_top.sdc $(PNR_BUILD)/src/syn/
 	$(PNR_SYNTH_CMD)
 
 pnr-layout:
