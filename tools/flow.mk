@@ -31,7 +31,8 @@ PNR_LOGS       := $(PNR_FLOW_DIR)/logs/ihp-sg13g2/$(TOP)/base
 PNR_RESULTS    := $(PNR_FLOW_DIR)/results/ihp-sg13g2/$(TOP)/base
 PNR_NETLIST    := $(PNR_BUILD)/synth/$(TOP).v
 
-PNR_SYNTH_CMD   = gatesyn tools/pnr_synth.tcl $(PNR_BUILD)/synth $(PNR_CHANNELS) $(PNR_CORES)
+PNR_SYNTH_CMD   = cd $(PNR_BUILD)/src && gatesyn $(abspath tools/pnr_synth.tcl) \
+                  $(PNR_BUILD)/synth $(PNR_CHANNELS) $(PNR_CORES)
 PNR_LAYOUT_CMD  = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                   DESIGN_CONFIG=$(abspath pnr/config.mk) WORK_HOME=$(PNR_FLOW_DIR) \
                   NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$(shell command -v laypnr) \

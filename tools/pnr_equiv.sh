@@ -35,10 +35,13 @@ for lib in "${lib_list[@]}"; do
   lib_yaml="$lib_yaml${lib_yaml:+, }'$lib'"
 done
 
-# Reference from the RTL at the layout's channel count
-gatesyn ref --top mtk_rx_top -G NUM_CHANNELS="$channels" "${lib_flags[@]}" --empty-blackboxes \
-  --findings "$work/in/ref.found" -o "$work/in/ref.v" -I rtl -f rtl/mtk_rx_top.f \
-  dv/models/macros_blackbox.v > "$work/ref.log" 2>&1 || fail "reference not written"
+# Reference from the synthesized copy of the RTL, at the same channel count
+[ -d "$build/src/rtl" ] || fail "no copy of the sources in $build/src"
+(cd "$build/src" && gatesyn ref --top mtk_rx_top -G NUM_CHANNELS="$channels" "${lib_flags[@]}" \
+  --empty-blackboxes --findings "$work/in/ref.found" -o "$work/in/ref.v" -I rtl \
+  -f rtl/mtk_rx_top.f dv/models/macros_blackbox.v) > "$work/ref.log" 2>&1 ||
+  fail "reference not written"
+cp "$build/synth/mtk_rx_top.v" "$work/in/synth.v"
 cp "$routed" "$work/in/routed.v"
 cp -r "$build/synth/stages" "$work/in/stages"
 
@@ -48,10 +51,14 @@ if grep -qE '^(x|undriven|full_case|parallel_case) ' "$work/in/ref.found"; then
   golden_x=dont_care
 fi
 
-cat > "$work/job.yaml" <<JOB
+# The routed netlist is proved in two jobs, because the layout's repairs hide
+# the stages of synthesis: the RTL against the synthesized netlist with those
+# stages as hints, then that netlist against the routed one, register by
+# register.
+cat > "$work/rtl_synth.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
-  - ['in/routed.v', 'in/ref.v.boxes']
+  - ['in/synth.v', 'in/ref.v.boxes']
 verilog_design1_top: 'mtk_rx_top'
 verilog_design2_top: 'mtk_rx_top'
 liberty_files: [$lib_yaml]
@@ -62,16 +69,36 @@ clock: ['clk']
 hints: ['in/stages']
 threads: $threads
 budget_wall_s: 3600
-report_json: 'report.json'
-log_file: 'check.log'
+report_json: 'rtl_synth.json'
+log_file: 'rtl_synth.log'
 JOB
 
-(cd "$work" && eqcheck --config job.yaml) > "$work/run.log" 2>&1
-code=$?
-tail -5 "$work/run.log"
-case $code in
-  0) echo "equivalence PASS golden_x=$golden_x" > "$result" ;;
-  1) fail "not equivalent (exit 1)" ;;
-  2) fail "no answer (exit 2)" ;;
-  *) fail "refused or could not run (exit $code)" ;;
-esac
+cat > "$work/synth_routed.yaml" <<JOB
+input_paths:
+  - ['in/synth.v']
+  - ['in/routed.v']
+verilog_design1_top: 'mtk_rx_top'
+verilog_design2_top: 'mtk_rx_top'
+liberty_files: [$lib_yaml]
+mode: strict
+clock: ['clk']
+threads: $threads
+budget_wall_s: 3600
+report_json: 'synth_routed.json'
+log_file: 'synth_routed.log'
+JOB
+
+verdicts=""
+for job in rtl_synth synth_routed; do
+  (cd "$work" && eqcheck --config "$job.yaml") > "$work/$job.out" 2>&1
+  code=$?
+  tail -2 "$work/$job.out"
+  case $code in
+    0) verdicts="$verdicts $job=0" ;;
+    1) fail "$job not equivalent (exit 1)" ;;
+    2) fail "$job no answer (exit 2)" ;;
+    *) fail "$job refused or could not run (exit $code)" ;;
+  esac
+done
+echo "equivalence PASS golden_x=$golden_x$verdicts" > "$result"
+cat "$result"
