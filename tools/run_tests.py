@@ -119,9 +119,13 @@ def run(test, build, timeout):
         reason = lines[0] if lines else f"exit {code}, no TEST PASSED"
         return test, False, reason[:200], time.time() - start
     if test["post"]:
-        result = subprocess.run([sys.executable, "dv/model/check_results.py",
-                                 folder], cwd=ROOT, capture_output=True,
-                                text=True)
+        name = "check_results" if test["post"] == "check" else test["post"]
+        script = os.path.join("dv", "model", name + ".py")
+        if not os.path.exists(os.path.join(ROOT, script)):
+            return test, False, f"post-check {script} missing", \
+                time.time() - start
+        result = subprocess.run([sys.executable, script, folder], cwd=ROOT,
+                                capture_output=True, text=True)
         with open(os.path.join(folder, "check.log"), "w") as handle:
             handle.write(result.stdout + result.stderr)
         if result.returncode != 0:
