@@ -381,7 +381,7 @@ Phase  Op                                  Source
 4      Sweep                               Overrun pending store
 5      APB access                          Access phase in progress
 6      Sweep                               Overrun pending store
-7      None
+7      Status write                        Status holding store
 8      Sweep                               Overrun pending store
 9      None
 10     Sweep                               Overrun pending store
@@ -389,7 +389,7 @@ Phase  Op                                  Source
 12     Sweep                               Overrun pending store
 13     APB access                          Access phase in progress
 14     Sweep                               Overrun pending store
-15     Status write                        Status holding register
+15     Status write                        Status holding store
 =====  ==================================  ===================================
 
 The ops are as follows.
@@ -397,7 +397,9 @@ The ops are as follows.
 * APB access. The op serves the transfer whose access phase is in progress
   in the op cycle. A CFG write merges the written bytes, a counter clear
   zeroes the selected fields, and a read takes the register from the merged
-  row. The read data is registered at the end of R + 1, and
+  row. A CFG write whose RATE is 3 under strobe 0 is decoded as an error in
+  R, so the op writes no row and raises no ``cfg_wr_valid``. The read data
+  is registered at the end of R + 1, and
   ``s_apb_pready`` is high in R + 2. Accesses to global registers take the
   same cycles without touching the RAM, so every access has the same timing
   (section 9.6).
@@ -409,10 +411,17 @@ The ops are as follows.
   The op adds 1, saturating, to OVR_CNT, CRC_CNT or the abort field of the
   reason. The frame output takes at most one record per slot, at phase 0,
   and strobes these in phase 1 only, which its checker asserts.
-* Status write. ``st_valid`` loads a one-entry holding register with the
-  channel and the five status fields, and the op writes them. ``st_valid``
-  comes at most once in 16 cycles, so the register is written to the RAM
-  before it is loaded again.
+* Status write. ``st_valid`` loads a two-entry holding store with the
+  channel and the five status fields, and the ops of phases 7 and 15 write
+  the oldest entry. The synchronizer's output follows its input at phase 8
+  by 1 to 16 clocks, so at most one strobe falls in the 16 cycles from
+  phase 9 to the next phase 8. Two strobes can therefore meet in one slot
+  (at phases 8 and 9), but both are written by phase 7 of the next slot,
+  before a third can arrive. The register store checker asserts that a
+  strobe never finds the store full.
+
+The frame output event op and the status ops clear the valid bit of the
+entry that they take. An op whose holding register is empty writes nothing.
 * Sweep. See section 9.3.
 
 The phases of the APB ops and of the configuration read are chosen so that
@@ -425,7 +434,7 @@ the commit of the context engine in phase 3.
 Input overruns come from ``in_ovr_valid`` with ``in_ovr_channel``, at most
 one per cycle and for any channel, which is faster than the RAM takes
 them. They are merged in a pending store of 8 bits per channel in
-flip-flops (OVR_PEND). A strobe adds 1 to the channel's pending count. A
+flip-flops (OVR_DEFER). A strobe adds 1 to the channel's pending count. A
 sweep op serves the channel of a sweep pointer, which advances by one per
 sweep op modulo ``NUM_CHANNELS``. It takes the whole pending count in its
 op cycle, leaving there only a strobe of the same cycle, and adds the taken
@@ -473,9 +482,10 @@ write whose op was in phase 13 of the previous slot or earlier.
 
 The enable of a disabled channel cannot wait for the channel's slot,
 because a disabled channel has no beats. Every CFG write op with strobe 0
-set raises ``cfg_wr_valid`` for one cycle in R + 1 (phase 6 or 14), with
-the channel and the written ENABLE and RATE. When the channel's
-``act_enable`` is low and ENABLE is 1, the context engine sets
+set and a RATE other than 3 raises ``cfg_wr_valid`` for one cycle in R + 1
+(phase 6 or 14), with the channel and the written ENABLE and RATE. A write
+of RATE 3 is refused in R and raises nothing (section 9.2). When the
+channel's ``act_enable`` is low and ENABLE is 1, the context engine sets
 ``act_enable``, loads ``act_rate`` and sets INIT_PEND at the end of that
 cycle. Otherwise it ignores the strobe, and the commit of the channel's
 next beat finds a pending change in the slot configuration.
@@ -520,8 +530,9 @@ Port                    Dir  Width  Timing and content
 ``act_rd_channel``      out  7      Phase 5 or 13, channel of the APB op
 ``act_rd_enable``       in   1      Same cycle, ``act_enable`` of the channel
 ``act_rd_rate``         in   2      Same cycle, ``act_rate`` of the channel
-``st_valid``            in   1      At most once in 16 cycles, with
-                                    ``st_channel`` and the status fields
+``st_valid``            in   1      At most once from phase 9 to the next
+                                    phase 8, with ``st_channel`` and the
+                                    status fields
 ``in_ovr_valid``        in   1      Any cycle but phase 2, with
                                     ``in_ovr_channel``
 ``page_ovr_valid``      in   1      Phase 1 only, with ``page_ovr_channel``
@@ -593,7 +604,7 @@ Filter multipliers                   12, two pipeline stages, at most 14
                                      issue cycles per slot
 Issue to synchronizer decision       at most 96 clocks (84 as built)
 Last CRC symbol to ``tlast``         at most 256 clocks
-Register RAM ops                     13 of 16 phases per slot
+Register RAM ops                     14 of 16 phases per slot
 APB wait states                      at most 9
 Overrun pending count                at most 240 of 255
 Event target distance                -7 to +3 of -8 to +7
@@ -603,6 +614,14 @@ Event target distance                -7 to +3 of -8 to +7
 =====================================
 
 11.1 Slot phases
+CFG write of RATE 3 under strobe 0 to a     Completes with ``s_apb_pslverr``,
+disabled channel (0x00813C07 to channel     no row write and no
+5's CFG at 0x10A0)                          ``cfg_wr_valid``. CFG and STATUS
+                                            are unchanged and the channel's
+                                            beats are still discarded
+Status strobes at phases 8 and 9 of one     Both are held, written at
+slot                                        phase 15 and phase 7 of the next
+                                            slot
 ----------------
 
 The context engine counts the slot phase from 0 to 15, starting with the
@@ -783,7 +802,7 @@ Unit                  Array             Bits    Reason
 ====================  ================  ======  ================================
 ``mtk_regs_store``    Row valid         128     Reset must give every register
                                                 its reset value in one cycle
-``mtk_regs_store``    OVR_PEND          1,024   Input overruns come in every
+``mtk_regs_store``    OVR_DEFER         1,024   Input overruns come in every
                                                 cycle for any channel, faster
                                                 than the RAM takes them
 ``mtk_regs``          Frame, CRC and    384     ``IRQ_STATUS`` and ``irq`` are
@@ -817,4 +836,4 @@ Total                                   4,224
 
 The register unit keeps no copy of a configuration, status or counter
 field in flip-flops besides the holding and forwarding registers of
-section 9.2, which hold one row each.
+section 9.2, which hold at most two rows each.

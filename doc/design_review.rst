@@ -151,3 +151,85 @@ Nothing was run for them before the design.
      - Fixed: a reacquire zeroes the frequency word and the PLL integrator
        and skips older FLL errors. A slip in a frame aborts it.
      - ``top/b2b_opposite``, ``derotator/stale_generations``
+
+3 Register RAM review
+=====================
+
+The move of the per-channel registers into a two-port RAM, with the
+configuration read in the slot, was reviewed in the same way. The claims
+that held were the pending count bound of 240, the forwarding of the op
+pipeline, the bound of 9 wait states, the handling of reset, the order of
+requests in one slot, the enable strobe and the 4-bit event target. The
+faults found are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 15
+     - A CFG write of RATE 3 under strobe 0 (0x00813C07 to channel 5 at
+       0x10A0, channel disabled) is merged into the row and raises
+       ``cfg_wr_valid``, which enables the channel at RATE 3 although the
+       write completes with an error.
+     - high
+     - The error is decoded in the op cycle, and the op writes no row and
+       raises no ``cfg_wr_valid``.
+     - ``regs/regs_decode_full`` (CFG, STATUS, slot configuration and
+       enable after the write)
+   * - 16
+     - The synchronizer's output follows its input by 1 to 16 clocks, so
+       two status strobes can fall at phases 8 and 9 of one slot, and the
+       one-entry status holding register loses a refresh.
+     - medium
+     - Two-entry status holding store, written by ops at phases 7 and 15.
+       The register store checker asserts that a strobe never finds it
+       full. The frame output's record buffer sees the same spacing and is
+       also two entries deep.
+     - ``regs/regs_decode_full`` (strobes at phases 8 and 9), register
+       store checker, ``frame_out/frame_out_record_windows`` (records
+       anywhere from phase 9 to phase 8)
+   * - 17
+     - Writing RATE 1 and then RATE 0 back before the due beat of an
+       already pending CONFIG event still restarts the channel, although
+       the change was cancelled.
+     - medium
+     - CONFIG applies at its due beat only when the slot configuration
+       still differs from the ENABLE and RATE in effect.
+     - ``ctx_engine/config_cancel_4ch``, ``ctx_engine/config_cancel_8ch``
+   * - 18
+     - A write of ENABLE = 1 to a disabled channel accepts beats only from
+       the completion cycle, one cycle later than the general rule for a
+       write.
+     - low
+     - The datasheet names the exception.
+     - ``top/cfg_pending``
+   * - 19
+     - The datasheet gave no port-level timing for the overrun pending bit
+       against a clear, nor a window for the increments of frame events.
+     - low
+     - The input overrun rule (beats up to C - 4) is stated for the
+       pending bit too, and frame events get a window of three slots in
+       which their order against an access is free.
+     - ``regs/regs_decode_full`` (overrun in and one cycle before the op
+       cycle of a clear, event in the op cycle of a W1C),
+       ``top/cnt_input_overrun``
+   * - 20
+     - It was not stated that the frame output event op and the status
+       ops empty their holding register, nor what an op with an empty
+       register does.
+     - low
+     - Stated in the slot phases of the register RAM.
+     - None, editorial
+   * - 21
+     - The name OVR_PEND stood both for the deferred overrun store and for
+       the W1C registers. The slot tag width, the entry bank list and the
+       END record's fields also disagreed between sections.
+     - low
+     - The store is renamed OVR_DEFER. The other sections are corrected
+       with the context engine.
+     - None, editorial

@@ -341,7 +341,9 @@ Phase 14 to 5               Phase 5   Phase 7            9 to 2
 ==========================  ========  =================  ===========
 
 A read returns the register as it is in the op cycle. A write takes effect
-from the cycle after the op cycle, which is the cycle before completion.
+from the cycle after the op cycle, which is the cycle before completion. The
+one exception is a write of ENABLE = 1 to a disabled channel, which takes
+effect for input beats from the completion cycle (section 9.1).
 Addresses are byte addresses and every register is 32 bits wide. The rules
 below apply to every register.
 
@@ -421,13 +423,25 @@ made as listed below, where C is the completion cycle of the access.
 =====================  =====================================================
 Increment              Made
 =====================  =====================================================
-Input overrun          In the cycle after the beat's transfer. A read or
-                       clear counts or clears the overruns of beats
-                       transferred up to cycle C - 4, and an overrun of a
-                       beat transferred in C - 3 or later counts after it
-Page overrun, CRC      At phase 3 of a slot, so before a read or clear
-failure, abort         whose op cycle is at phase 5 or 13 of the same slot
+Input overrun          In the cycle after the beat's transfer, which also
+                       sets the overrun pending bit. A read or clear of
+                       ``OVR_CNT`` or of the pending bit counts or clears
+                       the overruns of beats transferred up to cycle C - 4,
+                       and an overrun of a beat transferred in C - 3 or
+                       later counts after it
+Page overrun, CRC      At phase 3 of a slot, with the overrun or CRC pending
+failure, abort         bit set at phase 2, so before a read or clear whose
+                       op cycle is at phase 5 or 13 of the same slot. The
+                       slot is k + 5, k + 6 or k + 7, where the beat that
+                       completes the sync word (page overrun), the CRC
+                       (CRC failure) or the symbol that aborts the frame
+                       leaves the input FIFO at phase 0 of slot k
 =====================  =====================================================
+
+The frame pending bit of a delivered frame is set at phase 2 of the same slot
+as a CRC failure of that frame would be counted. Because the slot of a
+frame event is not fixed, the order of its increment or pending bit and a
+read or clear whose op cycle lies in slots k + 5 to k + 7 is free.
 
 8.4 Configuration and status fields
 -----------------------------------

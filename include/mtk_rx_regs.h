@@ -135,11 +135,26 @@
 #define MTK_RX_STATUS_FREQ_MASK      0xFFFF0000u
 
 /* ----------------------------------------------------------------------------
- * CRC_CNT, OVR_CNT and ABT_CNT
+ * CRC_CNT and OVR_CNT
  * ------------------------------------------------------------------------- */
 #define MTK_RX_CNT_VALUE_SHIFT       0
 #define MTK_RX_CNT_VALUE_MASK        0x0000FFFFu
 #define MTK_RX_CNT_CLEAR_MASK        0x00000001u
+
+/* ----------------------------------------------------------------------------
+ * ABT_CNT, one saturating field per abort reason, cleared by bit 8k under
+ * strobe k
+ * ------------------------------------------------------------------------- */
+#define MTK_RX_ABT_LENGTH_SHIFT      0
+#define MTK_RX_ABT_LENGTH_MASK       0x000000FFu
+#define MTK_RX_ABT_TIMEOUT_SHIFT     8
+#define MTK_RX_ABT_TIMEOUT_MASK      0x0000FF00u
+#define MTK_RX_ABT_SLIP_SHIFT        16
+#define MTK_RX_ABT_SLIP_MASK         0x00FF0000u
+#define MTK_RX_ABT_CLEAR_SHIFT       24
+#define MTK_RX_ABT_CLEAR_MASK        0xFF000000u
+#define MTK_RX_ABT_FIELD_MAX         0xFFu
+#define MTK_RX_ABT_CLEAR_ALL         0x01010101u
 
 /* ----------------------------------------------------------------------------
  * Frame header words on the output stream

@@ -28,6 +28,6 @@ rtl/mtk_frame_sync.v
 rtl/mtk_frame_queue.v
 rtl/mtk_axis_reader.v
 rtl/mtk_frame_out.v
-rtl/mtk_regs_channel.v
+rtl/mtk_regs_store.v
 rtl/mtk_regs.v
 rtl/mtk_rx_top.v

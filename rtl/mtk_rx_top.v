@@ -39,16 +39,9 @@ module mtk_rx_top #(
   // ==========================================================================
   // Configuration and status between registers and units
   // ==========================================================================
-  wire [N-1:0]                     cfg_enable;
-  wire [N*`MTK_RATE_W-1:0]         cfg_rate;
-  wire [N-1:0]                     cfg_crc_drop;
-  wire [N*8-1:0]                   cfg_sq_level;
-  wire [N*4-1:0]                   cfg_sync_err;
-  wire [N*4-1:0]                   cfg_dot_run;
   wire                             clear_req_valid;
   wire [`MTK_CH_W-1:0]             clear_req_channel;
   wire [N-1:0]                     act_enable;
-  wire [N*`MTK_RATE_W-1:0]         act_rate;
 
   wire                             cfg_rd_valid;
   wire [`MTK_CH_W-1:0]             cfg_rd_channel;
@@ -513,16 +506,23 @@ module mtk_rx_top #(
       .s_apb_prdata         (s_apb_prdata),
       .s_apb_pready         (s_apb_pready),
       .s_apb_pslverr        (s_apb_pslverr),
-      .cfg_enable           (cfg_enable),
-      .cfg_rate             (cfg_rate),
-      .cfg_crc_drop         (cfg_crc_drop),
-      .cfg_sq_level         (cfg_sq_level),
-      .cfg_sync_err         (cfg_sync_err),
-      .cfg_dot_run          (cfg_dot_run),
+      .cfg_rd_valid         (cfg_rd_valid),
+      .cfg_rd_channel       (cfg_rd_channel),
+      .cfg_rd_enable        (cfg_rd_enable),
+      .cfg_rd_rate          (cfg_rd_rate),
+      .cfg_rd_crc_drop      (cfg_rd_crc_drop),
+      .cfg_rd_sq_level      (cfg_rd_sq_level),
+      .cfg_rd_sync_err      (cfg_rd_sync_err),
+      .cfg_rd_dot_run       (cfg_rd_dot_run),
+      .cfg_wr_valid         (cfg_wr_valid),
+      .cfg_wr_channel       (cfg_wr_channel),
+      .cfg_wr_enable        (cfg_wr_enable),
+      .cfg_wr_rate          (cfg_wr_rate),
       .clear_req_valid      (clear_req_valid),
       .clear_req_channel    (clear_req_channel),
-      .act_enable           (act_enable),
-      .act_rate             (act_rate),
+      .act_rd_channel       (act_rd_channel),
+      .act_rd_enable        (act_rd_enable),
+      .act_rd_rate          (act_rd_rate),
       .st_valid             (st_valid),
       .st_channel           (st_channel),
       .st_busy              (st_busy),
@@ -538,6 +538,7 @@ module mtk_rx_top #(
       .crc_fail_channel     (crc_fail_channel),
       .abort_valid          (abort_valid),
       .abort_channel        (abort_channel),
+      .abort_reason         (abort_reason),
       .frame_queued_valid   (frame_queued_valid),
       .frame_queued_channel (frame_queued_channel),
       .frame_sent_valid     (frame_sent_valid),

@@ -76,7 +76,9 @@ static const reg_entry regs[] = {
     {"OVR_CNT", MTK_RX_CH_OVR_CNT, ACC_RW1C, MTK_RX_CNT_RESET,
      MTK_RX_CNT_VALUE_MASK, 1},
     {"ABT_CNT", MTK_RX_CH_ABT_CNT, ACC_RW1C, MTK_RX_CNT_RESET,
-     MTK_RX_CNT_VALUE_MASK, 1},
+     MTK_RX_ABT_LENGTH_MASK | MTK_RX_ABT_TIMEOUT_MASK | MTK_RX_ABT_SLIP_MASK |
+         MTK_RX_ABT_CLEAR_MASK,
+     1},
 };
 
 #define ENTRY(x) {#x, (unsigned)(x)}
@@ -127,6 +129,12 @@ static const const_entry consts[] = {
     ENTRY(MTK_RX_STATUS_FREQ_MASK),
     ENTRY(MTK_RX_CNT_VALUE_MASK),
     ENTRY(MTK_RX_CNT_CLEAR_MASK),
+    ENTRY(MTK_RX_ABT_LENGTH_SHIFT),
+    ENTRY(MTK_RX_ABT_TIMEOUT_SHIFT),
+    ENTRY(MTK_RX_ABT_SLIP_SHIFT),
+    ENTRY(MTK_RX_ABT_CLEAR_SHIFT),
+    ENTRY(MTK_RX_ABT_FIELD_MAX),
+    ENTRY(MTK_RX_ABT_CLEAR_ALL),
 };
 
 int mtk_hdr_reg_count(void) { return (int)(sizeof regs / sizeof regs[0]); }

@@ -1,6 +1,9 @@
 +incdir+rtl
-rtl/mtk_regs_channel.v
+-f dv/models/models.f
+rtl/mtk_sram_2p.v
+rtl/mtk_regs_store.v
 rtl/mtk_regs.v
+dv/checkers/mtk_sram_bank_checker.sv
 dv/checkers/mtk_regs_checker.sv
 dv/unit/regs/regs_header_dpi.c
 dv/unit/regs/tb_regs.sv
