@@ -60,10 +60,10 @@ Every unit of the chain has the ports below, plus its data ports.
 Port              Width   Meaning
 ================  ======  ===============================================
 ``s_valid``       1       One-cycle strobe, a sample for this unit
-``s_tag``         69      Slot tag of the sample
+``s_tag``         86      Slot tag of the sample
 ``s_side``        26      Side band (absent on the AGC's input)
 ``m_valid``       1       One-cycle strobe, the unit's result
-``m_tag``         69      Tag handed on unchanged
+``m_tag``         86      Tag handed on unchanged
 ``m_side``        26      Side band handed on, with this unit's fields
 ================  ======  ===============================================
 
@@ -145,9 +145,8 @@ banks are listed below.
 ==========  ============================  ================================
 Bank        Owner                         Contents
 ==========  ============================  ================================
-entry       ``mtk_ctx_engine``            IDX, SIDX, DPHASE, GEN, mode,
-                                          pending clear, active ENABLE
-                                          and RATE
+entry       ``mtk_ctx_engine``            IDX, SIDX, DPHASE, tracking
+                                          mode (section 11.4)
 event       ``mtk_ctx_engine``            Pending event and 4-bit target,
                                           in flip-flops (section 11.5)
 agc         ``mtk_agc``                   Gain, power, impulse reference,
@@ -205,11 +204,14 @@ of the same code as the pending one is ignored, so the earlier target stands.
 
 At issue, the pending event applies at the first beat of the channel with
 DSTROBE set whose IDX has reached the target. TRACK sets the tracking mode.
-REACQ clears it and sets REACQ in the tag. CONFIG loads the written ENABLE
-and RATE and acts as a discard clear. The decision of the synchronizer on a
-sample is at most 84 clocks after issue, so with beats of one channel in
-consecutive slots its event is in the store before the beat at the target is
-issued.
+REACQ clears it and sets REACQ in the tag. CONFIG applies only when the
+slot configuration (section 9.4) still differs from ACT_ENABLE and ACT_RATE,
+in the sense of ``STATUS.CFG_PEND``. It then loads the written ENABLE and
+RATE and acts as a discard clear. Otherwise it is dropped at that beat, so a
+change that a later write cancelled never restarts the channel. The decision
+of the synchronizer on a sample is at most 84 clocks after issue, so with
+beats of one channel in consecutive slots its event is in the store before
+the beat at the target is issued.
 
 5.1 Narrow target
 -----------------
@@ -297,13 +299,25 @@ Record     Fields used
 START      ``fr_timestamp``, ``fr_rate``, ``fr_rssi``, ``fr_freq``,
            ``fr_flags`` (INV)
 BYTE       ``fr_byte``, ``fr_index`` (payload byte number from 0)
-END        ``fr_length``, ``fr_snr``, ``fr_flags`` (CRCERR, INV, CLIP)
+END        ``fr_length``, ``fr_snr``, ``fr_flags`` (CRCERR, INV, CLIP,
+           DROP)
 ABORT      ``fr_abort`` (reason)
 =========  ==================================================================
 
-Every START is followed by exactly one END or ABORT of the same channel. The
-output allocates a page at START and drops the frame when both pages of the
-channel are occupied. It writes bytes on one fixed phase of the slot,
+Every START is followed by exactly one END or ABORT of the same channel.
+
+The output takes one record per slot, at phase 0, from a record buffer of
+two entries. The synchronizer's input is at phase 8 and its record follows
+by 1 to 16 clocks, so at most one record arrives in the 16 cycles from
+phase 9 to the next phase 8. A record that arrives in phases 1 to 8 waits
+for the next phase 0, and the record of the next slot can arrive before
+then, so two entries are needed. The oldest entry is taken at every
+phase 0, so after that take the buffer holds at most the record of the
+slot before, and no third record can arrive. The frame output checker
+asserts that a record never finds the buffer full.
+
+The output allocates a page at START and drops the frame when both pages of
+the channel are occupied. It writes bytes on one fixed phase of the slot,
 queues the page descriptor at END, reads the frame straight from its page
 for the stream and frees the page after ``tlast``.
 
@@ -625,8 +639,9 @@ slot                                        phase 15 and phase 7 of the next
 ----------------
 
 The context engine counts the slot phase from 0 to 15, starting with the
-first cycle after reset, and pops the input FIFO once per slot. The first
-pop comes 16 cycles after reset. The phases of one slot are listed below.
+first cycle after reset (section 8.1 of the interface datasheet), and pops
+the input FIFO once per slot. The first pop is in that first cycle, when
+the FIFO is still empty. The phases of one slot are listed below.
 
 =====  ======================================================================
 Phase  Action
@@ -709,6 +724,10 @@ Slot configuration                       Read in P + 2 and returned in
                                          its cycle (phase 6 or 14)
 =======================================  ===================================
 
+A pending CONFIG event whose beat is due is dropped without a clear when
+the slot configuration read for that beat no longer differs from
+ACT_ENABLE and ACT_RATE (section 5).
+
 ``clear_req_valid`` and ``cfg_wr_valid`` come only in phases 6 and 14, so
 neither meets a commit, and each is seen by the first beat of its channel
 popped after it. When ENABLE of ``cfg_wr_valid`` is 1 and the channel's
@@ -785,8 +804,8 @@ isolation    60 cycles   Two engines with equal channel 0 inputs and free
                          tags and hold equal channel 0 fields
 ===========  ==========  ====================================================
 
-The isolation proof is bounded. Its 60 cycles hold the reset and three
-slots, which issue at cycles 20, 36 and 52. The unbounded frame proof and
+The isolation proof is bounded. Its 60 cycles hold the reset and four
+slots, which issue at cycles 5, 21, 37 and 53. The unbounded frame proof and
 the per-channel reference model of the context engine testbench cover
 longer runs.
 

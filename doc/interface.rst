@@ -574,8 +574,9 @@ new frame. A frame that is in progress when the change is written therefore
 completes at the old rate.
 
 A later write replaces a pending change, and writing back the values in
-effect cancels it. A pending change of a channel that receives no more beats
-stays pending.
+effect cancels it. A cancelled change never restarts the channel, even when
+the fixed delay has already begun. A pending change of a channel that
+receives no more beats stays pending.
 
 9.3 Busy
 --------
