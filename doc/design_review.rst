@@ -207,7 +207,8 @@ faults found are listed below.
        write.
      - low
      - The datasheet names the exception.
-     - ``top/cfg_pending``
+     - ``top/cfg_slot`` (beats transferred around the completion of an
+       enable)
    * - 19
      - The datasheet gave no port-level timing for the overrun pending bit
        against a clear, nor a window for the increments of frame events.
