@@ -608,6 +608,7 @@ class mtk_reg_tests extends mtk_directed_tests;
     bit [31:0] data;
     bit [3:0]  strb;
     bit [31:0] expected;
+    bit [31:0] mask;
     data = $urandom;
     strb = 4'($urandom);
     for (int k = 0; k < 4; k++) begin
@@ -617,16 +618,21 @@ class mtk_reg_tests extends mtk_directed_tests;
     end
     expect_write(channel_addr(c, `MTK_REG_CH_ABT_CNT), data, 0, {"ABT_CNT clear ", where}, c,
                  strb);
+    // Fields whose next abort may already have happened are not compared
     expected = 0;
+    mask     = 0;
     for (int k = 0; k < 4; k++) begin
       if (data[8*k] && strb[k]) begin
         model.set(cnt_name(2 + k), c, 0);
         model.cleared++;
       end
       expected |= 32'(model.get(cnt_name(2 + k), c)) << (8 * k);
+      if (!model.is_open(cnt_name(2 + k), c)) begin
+        mask |= 32'hFF << (8 * k);
+      end
     end
     expect_read(channel_addr(c, `MTK_REG_CH_ABT_CNT), expected, 0,
-                {"ABT_CNT after clear ", where}, c);
+                {"ABT_CNT after clear ", where}, c, mask);
   endtask
 
   task check_irq_model(string where);
@@ -984,8 +990,13 @@ class mtk_reg_tests extends mtk_directed_tests;
       read_field(16'(`MTK_REG_OVR_PEND + 4 * w), data);
       mtk_report::check_value(-1, $sformatf("OVR_PEND%0d %s", w, where), expected, data);
     end
+    // Between the departure at phase 0 and the filler beat the level is one
+    // below full, and this read is not placed in the period
     read_field(`MTK_REG_LEVELS, data);
-    mtk_report::check_value(-1, {"input FIFO level ", where}, level, data[8:0]);
+    if (data[8:0] > level || data[8:0] + ((level != 0) ? 1 : 0) < level) begin
+      mtk_report::fail(-1, {"input FIFO level ", where}, (level != 0) ? $sformatf(
+                       "%0d or %0d", level - 1, level) : "0", $sformatf("%0d", data[8:0]));
+    end
     pattern_quiet = 1'b0;
   endtask
 
