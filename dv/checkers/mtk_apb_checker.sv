@@ -18,6 +18,22 @@ module mtk_apb_checker #(
     input wire              irq
 );
 
+  // Slot phase, 0 in the first cycle after reset, and cycles of the access
+  // phase so far. An access held over reset counts from that first cycle.
+  logic [3:0] phase;
+  logic       rst_before;
+  logic [3:0] access_age;
+
+  always @(posedge clk) begin
+    rst_before <= rst_n;
+    phase      <= (!rst_n || !rst_before) ? 4'd0 : phase + 4'd1;
+    if (!rst_n || !rst_before || !(psel && penable) || pready) begin
+      access_age <= 4'd0;
+    end else if (access_age != 4'hF) begin
+      access_age <= access_age + 4'd1;
+    end
+  end
+
   // Requester rules
   a_control_known :
   assert property (@(posedge clk) rst_n |-> !$isunknown({psel, penable}))
@@ -46,14 +62,29 @@ module mtk_apb_checker #(
   assert property (@(posedge clk) psel && penable && pready |=> !penable)
   else $error("mtk_apb_checker %m: penable held after completion at %0t", $time);
 
-  // Completer rules, nothing completes in reset and no wait state after it
+  // Completer rules: nothing completes in reset, and an access completes two
+  // cycles after its op cycle, the first cycle at phase 5 or 13 in its access
+  // phase, so with 2 to 9 wait states
   a_reset_idle :
   assert property (@(posedge clk) !rst_n |-> !pready && !irq)
   else $error("mtk_apb_checker %m: pready or irq high in reset at %0t", $time);
 
-  a_no_wait_state :
-  assert property (@(posedge clk) rst_n && $past(rst_n) && psel && penable |-> pready)
-  else $error("mtk_apb_checker %m: wait state after reset at %0t", $time);
+  a_completion_cycle :
+  assert property (@(posedge clk) rst_n && psel && penable |-> pready == ((phase == 4'd7 ||
+                                                                            phase == 4'd15) &&
+                                                                           access_age >= 4'd2))
+  else
+    $error(
+        "mtk_apb_checker %m: pready %b at phase %0d, %0d cycles into the access at %0t",
+        pready,
+        phase,
+        access_age,
+        $time
+    );
+
+  a_wait_bound :
+  assert property (@(posedge clk) rst_n && psel && penable |-> access_age <= 4'd9)
+  else $error("mtk_apb_checker %m: access past 9 wait states at %0t", $time);
 
   a_response_known :
   assert property (@(posedge clk) psel && penable && pready |-> !$isunknown(pslverr) &&
@@ -99,6 +130,12 @@ module mtk_apb_checker #(
   c_held_over_reset :
   cover property (@(posedge clk) !rst_n && psel && penable ##1 rst_n && psel && penable ##1
                                  psel && penable && pready);
+
+  c_longest_wait :
+  cover property (@(posedge clk) psel && penable && pready && access_age == 4'd9);
+
+  c_shortest_wait :
+  cover property (@(posedge clk) psel && penable && pready && access_age == 4'd2);
 
   c_irq_raised :
   cover property (@(posedge clk) disable iff (!rst_n) !irq ##1 irq);
