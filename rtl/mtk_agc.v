@@ -1,5 +1,5 @@
 // ============================================================================
-// mtk_agc.v : AGC, impulse blanker, clip detector and squelch
+// mtk_agc.v : AGC, impulse blanker and clip detector
 // ============================================================================
 `include "mtk_defs.vh"
 
@@ -30,13 +30,11 @@ module mtk_agc #(
   localparam POWER_W = 32;
   localparam POWER_FRAC = 8;
   localparam MSB_W = 5;
-  localparam MANT_W = 4;
+  localparam MANT_W = 3;
   localparam GAIN_W = IN_W;
   localparam SHIFT_W = 4;
   localparam GAIN_FRAC = 2;
-  localparam RSSI_W = `MTK_RSSI_W;
-  localparam RSSI_Q_W = 16;
-  localparam SQ_W = 8;
+  localparam CODE_W = `MTK_RSSI_W;
 
   localparam BLANK_SHIFT = 4;
   localparam BLANK_HOLD = 2;
@@ -47,12 +45,6 @@ module mtk_agc #(
   localparam RUN_W = 3;
   localparam SUM_W = 23;
   localparam [POWER_W-1:0] POWER_FLOOR = 32'd1024;
-
-  localparam [RSSI_Q_W-1:0] LOG2_DB_Q8 = 16'd771;
-  localparam [RSSI_Q_W-1:0] RSSI_OFFSET_Q8 = 16'd23889;
-  localparam [RSSI_Q_W-1:0] RSSI_ROUND_Q8 = 16'd128;
-  localparam signed [RSSI_W-1:0] RSSI_MIN = -8'sd128;
-  localparam SQ_HYSTERESIS = 3;
 
   localparam signed [PROD_W-1:0] OUT_MAX = 24'sd2047;
   localparam signed [PROD_W-1:0] OUT_MIN = -24'sd2047;
@@ -65,8 +57,7 @@ module mtk_agc #(
   localparam ROW_RUN_LSB = ROW_SUM_LSB + SUM_W;
   localparam ROW_HOLD_LSB = ROW_RUN_LSB + RUN_W;
   localparam ROW_GUARD = ROW_HOLD_LSB + HOLD_W;
-  localparam ROW_SQ = ROW_GUARD + 1;
-  localparam ROW_W = ROW_SQ + 1;
+  localparam ROW_W = ROW_GUARD + 1;
 
   // ==========================================================================
   // Slot pipeline, one-hot by cycle after s_valid
@@ -130,7 +121,7 @@ module mtk_agc #(
       .rd_en  (s_valid),
       .rd_addr(s_tag[ADDR_W-1:0]),
       .rd_data(rd_data),
-      .wr_en  (pipe_reg[5]),
+      .wr_en  (pipe_reg[6]),
       .wr_addr(channel),
       .wr_data(row_next)
   );
@@ -141,7 +132,6 @@ module mtk_agc #(
   reg [  RUN_W-1:0] run_reg;
   reg [ HOLD_W-1:0] hold_reg;
   reg               guard_reg;
-  reg               sq_reg;
 
   always @(posedge clk) begin
     if (pipe_reg[1]) begin
@@ -151,14 +141,12 @@ module mtk_agc #(
         run_reg   <= {RUN_W{1'b0}};
         hold_reg  <= {HOLD_W{1'b0}};
         guard_reg <= 1'b0;
-        sq_reg    <= 1'b0;
       end else begin
         power_reg <= rd_data[ROW_POWER_LSB+:POWER_W];
         sum_reg   <= rd_data[ROW_SUM_LSB+:SUM_W];
         run_reg   <= rd_data[ROW_RUN_LSB+:RUN_W];
         hold_reg  <= rd_data[ROW_HOLD_LSB+:HOLD_W];
         guard_reg <= rd_data[ROW_GUARD];
-        sq_reg    <= rd_data[ROW_SQ];
       end
     end
   end
@@ -204,20 +192,18 @@ module mtk_agc #(
 
   reg [MSB_W-1:0] msb_reg;
   reg [MANT_W-1:0] mant_reg;
-  reg power_zero_reg;
   reg [SQUARE_W-1:0] square_reg;
 
   always @(posedge clk) begin
     if (pipe_reg[2]) begin
-      msb_reg        <= msb;
-      mant_reg       <= mant;
-      power_zero_reg <= (power_reg == {POWER_W{1'b0}});
-      square_reg     <= mult_p;
+      msb_reg    <= msb;
+      mant_reg   <= mant;
+      square_reg <= mult_p;
     end
   end
 
   // ==========================================================================
-  // Gain and RSSI tables
+  // Gain table and gain code
   // ==========================================================================
   // Gain mantissa 362.04 / sqrt(m) with two fraction bits, m at the centre of
   // its bin in [1, 4), so that a component leaves with rms 256.
@@ -225,7 +211,8 @@ module mtk_agc #(
   wire gain_floor = (msb_reg < POWER_FRAC);
   wire [MSB_W-1:0] exponent = gain_floor ? {MSB_W{1'b0}} : msb_reg - POWER_FRAC[MSB_W-1:0];
   wire [SHIFT_W-1:0] gain_shift = exponent[MSB_W-1:1] + GAIN_FRAC[SHIFT_W-1:0];
-  wire [3:0] gain_index = {exponent[0], gain_floor ? 3'd0 : mant_reg[MANT_W-1-:3]};
+  wire [MANT_W-1:0] gain_bin = gain_floor ? {MANT_W{1'b0}} : mant_reg;
+  wire [MANT_W:0] gain_index = {exponent[0], gain_bin};
 
   always @(*) begin
     case (gain_index)
@@ -248,47 +235,17 @@ module mtk_agc #(
     endcase
   end
 
-  // 10 log10 of the mantissa at the centre of its bin, 8 fraction bits
-  reg [RSSI_Q_W-1:0] log_mant;
-
-  always @(*) begin
-    case (mant_reg)
-      4'd0:    log_mant = 16'd34;
-      4'd1:    log_mant = 16'd100;
-      4'd2:    log_mant = 16'd161;
-      4'd3:    log_mant = 16'd220;
-      4'd4:    log_mant = 16'd276;
-      4'd5:    log_mant = 16'd328;
-      4'd6:    log_mant = 16'd379;
-      4'd7:    log_mant = 16'd427;
-      4'd8:    log_mant = 16'd474;
-      4'd9:    log_mant = 16'd518;
-      4'd10:   log_mant = 16'd561;
-      4'd11:   log_mant = 16'd602;
-      4'd12:   log_mant = 16'd642;
-      4'd13:   log_mant = 16'd680;
-      4'd14:   log_mant = 16'd717;
-      default: log_mant = 16'd753;
-    endcase
-  end
-
-  // The low byte is the rounded-off fraction
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [RSSI_Q_W-1:0] rssi_q8 = {{(RSSI_Q_W - MSB_W) {1'b0}}, msb_reg} * LOG2_DB_Q8 + log_mant
-                                - RSSI_OFFSET_Q8 + RSSI_ROUND_Q8;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [RSSI_W-1:0] rssi = power_zero_reg ? RSSI_MIN : rssi_q8[RSSI_Q_W-1-:RSSI_W];
-
-  reg [SHIFT_W-1:0] shift_reg;
-  reg [RSSI_W-1:0] rssi_reg;
+  reg [ SHIFT_W-1:0] shift_reg;
+  reg [  CODE_W-1:0] code_reg;
   reg [SQUARE_W-1:0] inst_power_reg;
 
   always @(posedge clk) begin
     if (pipe_reg[3]) begin
-      gain_reg       <= gain_mant;
-      shift_reg      <= gain_shift;
-      rssi_reg       <= rssi;
-      inst_power_reg <= square_reg + mult_p;
+      gain_reg                <= gain_mant;
+      shift_reg               <= gain_shift;
+      code_reg[`MTK_GAIN_EXP] <= exponent;
+      code_reg[`MTK_GAIN_BIN] <= gain_bin;
+      inst_power_reg          <= square_reg + mult_p;
     end
   end
 
@@ -328,8 +285,10 @@ module mtk_agc #(
     end
   end
 
-  // Comparisons and differences are registered at pipe_reg[4], and the update
-  // is chosen from them in the next cycle, in which the bank write takes it.
+  // Comparisons and differences are registered at pipe_reg[4], the stepped
+  // power at pipe_reg[5], and the update is chosen in the cycle after, in
+  // which the bank write takes it. The 32-bit sum and the select together
+  // do not fit one cycle ahead of the write buffer.
   reg               blank_reg;
   reg [ HOLD_W-1:0] hold_next_reg;
   reg               guard_next_reg;
@@ -358,11 +317,17 @@ module mtk_agc #(
   };
 
   // Rise or fall, the fall as its two's complement
-  wire [POWER_W-1:0] power_stepped = power_reg + step_reg + {{(POWER_W - 1) {1'b0}}, step_carry_reg};
+  reg [POWER_W-1:0] power_stepped_reg;
+
+  always @(posedge clk) begin
+    if (pipe_reg[5]) begin
+      power_stepped_reg <= power_reg + step_reg + {{(POWER_W - 1) {1'b0}}, step_carry_reg};
+    end
+  end
 
   reg [POWER_W-1:0] power_next;
-  reg [SUM_W-1:0] sum_next;
-  reg [RUN_W-1:0] run_next;
+  reg [  SUM_W-1:0] sum_next;
+  reg [  RUN_W-1:0] run_next;
 
   always @(*) begin
     power_next = power_reg;
@@ -373,35 +338,16 @@ module mtk_agc #(
       run_next = run_reg;
     end else if (!freeze) begin
       if (attack_reg) begin
-        power_next = power_stepped;
+        power_next = power_stepped_reg;
       end else if (low_reg && run_full) begin
         power_next = run_mean;
       end else begin
-        power_next = power_stepped;
+        power_next = power_stepped_reg;
         if (low_reg) begin
           sum_next = run_total_reg[SUM_W-1:0];
           run_next = run_reg + 1'b1;
         end
       end
-    end
-  end
-
-  // ==========================================================================
-  // Squelch with hysteresis
-  // ==========================================================================
-  localparam LEVEL_W = RSSI_W + 3;
-
-  wire [SQ_W-1:0] sq_level = tag_reg[`MTK_TAG_SQ_LEVEL];
-  wire signed [LEVEL_W-1:0] rssi_wide = {{3{rssi_reg[RSSI_W-1]}}, rssi_reg};
-  wire signed [LEVEL_W-1:0] open_level = -$signed({3'b000, sq_level});
-  wire signed [LEVEL_W-1:0] close_level = open_level - SQ_HYSTERESIS;
-  wire sq_next = sq_reg ? (rssi_wide > close_level) : (rssi_wide >= open_level);
-
-  reg sq_out_reg;
-
-  always @(posedge clk) begin
-    if (pipe_reg[4]) begin
-      sq_out_reg <= sq_next;
     end
   end
 
@@ -412,7 +358,6 @@ module mtk_agc #(
     row_next[ROW_RUN_LSB+:RUN_W]     = run_next;
     row_next[ROW_HOLD_LSB+:HOLD_W]   = hold_next_reg;
     row_next[ROW_GUARD]              = guard_next_reg;
-    row_next[ROW_SQ]                 = sq_out_reg;
   end
 
   // ==========================================================================
@@ -467,8 +412,7 @@ module mtk_agc #(
     if (pipe_reg[7]) begin
       q_out_reg                <= sample;
       side_reg                 <= {`MTK_SIDE_W{1'b0}};
-      side_reg[`MTK_SIDE_RSSI] <= rssi_reg;
-      side_reg[`MTK_SIDE_SQ]   <= sq_out_reg;
+      side_reg[`MTK_SIDE_RSSI] <= code_reg;
       side_reg[`MTK_SIDE_CLIP] <= clip_reg;
     end
   end

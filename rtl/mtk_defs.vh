@@ -79,6 +79,10 @@
 `define MTK_SIDE_FREQ       25:10
 `define MTK_SIDE_W          26
 
+// Gain code G = 8 E + j of the AGC, in the RSSI field up to the filter array
+`define MTK_GAIN_EXP        7:3
+`define MTK_GAIN_BIN        2:0
+
 // ----------------------------------------------------------------------------
 // FLL correction history, one row per channel, 1/16 frequency LSB units
 // ----------------------------------------------------------------------------

@@ -1,5 +1,5 @@
 // ============================================================================
-// mtk_agc_checker.sv : assertions of the AGC and burst detector
+// mtk_agc_checker.sv : assertions of the AGC
 // ============================================================================
 `include "mtk_defs.vh"
 
@@ -21,7 +21,8 @@ module mtk_agc_checker (
 );
 
   localparam LATENCY = 8;
-  localparam WRITE_DELAY = 5;
+  localparam WRITE_DELAY = 6;
+  localparam CODE_MAX = 191;
 
   default clocking @(posedge clk);
   endclocking
@@ -69,6 +70,15 @@ module mtk_agc_checker (
   assert property (m_valid |-> m_side[`MTK_SIDE_FREQ] == 16'd0)
   else $error("mtk_agc: FREQ not zero at %0t", $time);
 
+  // Gain code in the RSSI field, no squelch
+  a_sq_zero :
+  assert property (m_valid |-> !m_side[`MTK_SIDE_SQ])
+  else $error("mtk_agc: SQ set at %0t", $time);
+
+  a_code_range :
+  assert property (m_valid |-> m_side[`MTK_SIDE_RSSI] <= CODE_MAX)
+  else $error("mtk_agc: gain code past E = 23 at %0t", $time);
+
   // Saturated, and zero when blanked
   a_range :
   assert property (m_valid |-> in_range)
@@ -103,5 +113,5 @@ bind mtk_agc mtk_agc_checker u_agc_checker (
     .m_q       (m_q),
     .blank     (blank_reg),
     .bank_rd_en(s_valid),
-    .bank_wr_en(pipe_reg[5])
+    .bank_wr_en(pipe_reg[6])
 );

@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_agc.sv : testbench of the AGC and burst detector
+// tb_agc.sv : testbench of the AGC
 // ============================================================================
 `timescale 1ns / 1ps
 `include "mtk_defs.vh"
@@ -25,8 +25,6 @@ module tb_agc #(
   always #5 clk = ~clk;
 
   reg                       rst_n;
-  // CFG.SQ_LEVEL of each channel, carried to the AGC in the tag
-  reg  [NUM_CHANNELS*8-1:0] cfg_sq_level;
   reg                       s_valid;
   reg  [    `MTK_TAG_W-1:0] s_tag;
   reg  [     `MTK_IN_W-1:0] s_i;
@@ -92,7 +90,6 @@ module tb_agc #(
   real step[NUM_CHANNELS];
   int beats_at_level[NUM_CHANNELS];
   int blank_left[NUM_CHANNELS];
-  bit sq_prev[NUM_CHANNELS];
 
   // Per-beat record of the last beat sent
   int last_i;
@@ -130,8 +127,9 @@ module tb_agc #(
   task automatic send(input int ch, input bit [`MTK_TAG_W-1:0] beat_tag, input int i,
                       input int q);
     bit [`MTK_TAG_W-1:0] tag;
+    // The squelch level of the tag is not the AGC's
     tag = beat_tag;
-    tag[`MTK_TAG_SQ_LEVEL] = cfg_sq_level[ch*8+:8];
+    tag[`MTK_TAG_SQ_LEVEL] = 8'(tag[`MTK_TAG_IDX] * 7 + ch);
     s_valid <= 1'b1;
     s_tag   <= tag;
     s_i     <= i[`MTK_IN_W-1:0];
@@ -170,12 +168,9 @@ module tb_agc #(
     check_common(ch, tag, i, q);
   endtask
 
-  // Checks on every beat: clip flag, blanking pattern, squelch rule
+  // Checks on every beat: clip flag, blanking pattern, gain code, no squelch
   function automatic void check_common(int ch, bit [`MTK_TAG_W-1:0] tag, int i, int q);
     bit clip;
-    bit sq;
-    int rssi;
-    int open_level;
     clip = (i == 2047) || (i == -2048) || (q == 2047) || (q == -2048);
     if (last.side[`MTK_SIDE_CLIP] != clip) begin
       fail(ch, $sformatf("CLIP %0d for i %0d q %0d", last.side[`MTK_SIDE_CLIP], i, q));
@@ -191,15 +186,10 @@ module tb_agc #(
       end
       blank_left[ch]--;
     end
-    rssi = $signed(last.side[`MTK_SIDE_RSSI]);
-    sq = last.side[`MTK_SIDE_SQ];
-    open_level = -$signed({1'b0, cfg_sq_level[ch*8+:8]});
-    if (tag[`MTK_TAG_CLR]) sq_prev[ch] = 1'b0;
-    if (sq != (sq_prev[ch] ? (rssi > open_level - 3) : (rssi >= open_level))) begin
-      fail(ch, $sformatf(
-           "SQ %0d with RSSI %0d, previous %0d, level %0d", sq, rssi, sq_prev[ch], open_level));
+    if (last.side[`MTK_SIDE_RSSI] > 8'd191) begin
+      fail(ch, $sformatf("gain code %0d past E = 23", last.side[`MTK_SIDE_RSSI]));
     end
-    sq_prev[ch] = sq;
+    if (last.side[`MTK_SIDE_SQ] != 1'b0) fail(ch, "SQ set in the AGC's side band");
   endfunction
 
   // Next sample of the channel's tone
@@ -293,7 +283,8 @@ module tb_agc #(
     int width;
     int skipped_i;
     int skipped_q;
-    int rssi_before;
+    int code_before;
+    int code_after;
     real gain_before;
     real gain_after;
     bit [`MTK_TAG_W-1:0] tag;
@@ -307,7 +298,7 @@ module tb_agc #(
       ch = $urandom_range(channels - 1);
       tone_beat(ch, 1'b0, 1'b0);
       gain_before = magnitude(last.i, last.q) / magnitude(last_i, last_q);
-      rssi_before = $signed(last.side[`MTK_SIDE_RSSI]);
+      code_before = last.side[`MTK_SIDE_RSSI];
 
       // Impulse of one to three beats, full scale or just under
       width = $urandom_range(3, 1);
@@ -341,50 +332,11 @@ module tb_agc #(
         fail(ch, $sformatf(
              "gain moved by %.2f dB across an impulse", to_db(gain_after / gain_before)));
       end
-      if ($signed(last.side[`MTK_SIDE_RSSI]) != rssi_before) begin
-        fail(
-            ch, $sformatf(
-            "RSSI %0d after an impulse, %0d before", $signed(last.side[`MTK_SIDE_RSSI]), rssi_before
-            ));
+      code_after = last.side[`MTK_SIDE_RSSI];
+      if (code_after > code_before + 1 || code_after < code_before - 1) begin
+        fail(ch, $sformatf("gain code %0d after an impulse, %0d before", code_after, code_before));
       end
       repeat ($urandom_range(20, 4)) for (int k = 0; k < channels; k++) tone_beat(k, 1'b0, 1'b0);
-    end
-  endtask
-
-  // ==========================================================================
-  // Scenario: squelch hysteresis and RSSI
-  // ==========================================================================
-  task automatic run_squelch(int channels);
-    real offsets[$] = '{-10.0, 1.5, -1.5, -4.5, -1.5, 1.5, -8.0};
-    bit expect_open[$] = '{0, 1, 1, 0, 0, 1, 0};
-    int open_level;
-    int rssi;
-    for (int ch = 0; ch < channels; ch++) begin
-      cfg_sq_level[ch*8+:8] = $urandom_range(38, 20);
-      source.rate[ch] = $urandom_range(2);
-    end
-    foreach (offsets[k]) begin
-      for (int ch = 0; ch < channels; ch++) begin
-        open_level = -$signed({1'b0, cfg_sq_level[ch*8+:8]});
-        set_level(ch, $itor(open_level) + offsets[k]);
-      end
-      repeat (3000) for (int ch = 0; ch < channels; ch++) tone_beat(ch, 1'b0, 1'b0);
-      for (int ch = 0; ch < channels; ch++) begin
-        tone_beat(ch, 1'b0, 1'b0);
-        rssi = $signed(last.side[`MTK_SIDE_RSSI]);
-        if ($itor(rssi) > level_db[ch] + 1.0 || $itor(rssi) < level_db[ch] - 1.0) begin
-          fail(ch, $sformatf("RSSI %0d for a tone at %.1f dBFS", rssi, level_db[ch]));
-        end
-        if (last.side[`MTK_SIDE_SQ] != expect_open[k]) begin
-          fail(ch, $sformatf(
-               "squelch %0d at %.1f dBFS, level %0d, expected %0d",
-               last.side[`MTK_SIDE_SQ],
-               level_db[ch],
-               cfg_sq_level[ch*8+:8],
-               expect_open[k]
-               ));
-        end
-      end
     end
   endtask
 
@@ -393,7 +345,7 @@ module tb_agc #(
   // ==========================================================================
   task automatic run_track(int channels);
     real frozen[NUM_CHANNELS];
-    int frozen_rssi[NUM_CHANNELS];
+    int frozen_code[NUM_CHANNELS];
     real gain;
     int settle;
     for (int ch = 0; ch < channels; ch++) begin
@@ -406,7 +358,7 @@ module tb_agc #(
     for (int ch = 0; ch < channels; ch++) begin
       while (!source.track[ch]) tone_beat(ch, 1'b1, 1'b0);
       frozen[ch] = magnitude(last.i, last.q) / magnitude(last_i, last_q);
-      frozen_rssi[ch] = $signed(last.side[`MTK_SIDE_RSSI]);
+      frozen_code[ch] = last.side[`MTK_SIDE_RSSI];
     end
 
     // Level changes within the blanking threshold do not move the gain
@@ -418,13 +370,11 @@ module tb_agc #(
         for (int ch = 0; ch < channels; ch++) begin
           tone_beat(ch, 1'b0, 1'b0);
           gain = magnitude(last.i, last.q) / magnitude(last_i, last_q);
-          if (last.side[`MTK_SIDE_RSSI] != frozen_rssi[ch][7:0]) begin
+          if (last.side[`MTK_SIDE_RSSI] != frozen_code[ch]) begin
             fail(ch, $sformatf(
-                 "RSSI %0d in tracking, frozen at %0d",
-                 $signed(
-                     last.side[`MTK_SIDE_RSSI]
-                 ),
-                 frozen_rssi[ch]
+                 "gain code %0d in tracking, frozen at %0d",
+                 last.side[`MTK_SIDE_RSSI],
+                 frozen_code[ch]
                  ));
           end
           if ((last.i != 2047 && last.i != -2047 && last.q != 2047 && last.q != -2047) && (to_db(
@@ -481,7 +431,6 @@ module tb_agc #(
   int       segment_left[NUM_CHANNELS];
   int       noise_amplitude[NUM_CHANNELS];
   int       gain_table[2][8];
-  int       log_table[16];
   int       model_checks = 0;
   int       zero_power_beats = 0;
   int       clear_small_beats = 0;
@@ -492,9 +441,6 @@ module tb_agc #(
       centre = 1.0 + ($itor(bin) + 0.5) / 8.0;
       gain_table[0][bin] = $rtoi(4.0 * 256.0 * $sqrt(2.0) / $sqrt(centre) + 0.5);
       gain_table[1][bin] = $rtoi(4.0 * 256.0 * $sqrt(2.0) / $sqrt(2.0 * centre) + 0.5);
-    end
-    for (int k = 0; k < 16; k++) begin
-      log_table[k] = $rtoi(2560.0 * $log10(1.0 + ($itor(k) + 0.5) / 16.0) + 0.5);
     end
   endfunction
 
@@ -529,15 +475,12 @@ module tb_agc #(
     return int'(scaled);
   endfunction
 
-  function automatic int model_rssi(longint power);
+  // Gain code G = 8 E + j of P, zero below 1
+  function automatic int model_code(longint power);
     int e;
-    int k;
-    longint normalized;
-    if (power == 0) return -128;
     e = leading_one(power);
-    normalized = (power << (31 - e)) & 64'hFFFF_FFFF;
-    k = (normalized >> 27) & 15;
-    return int'($floor($itor(771 * e + log_table[k] - 23889 + 128) / 256.0));
+    if (power == 0 || e < 8) return 0;
+    return 8 * (e - 8) + int'((power >> (e - 3)) & 7);
   endfunction
 
   // One beat through the model: checks the last result, then updates
@@ -548,7 +491,7 @@ module tb_agc #(
     bit blank;
     int expect_i;
     int expect_q;
-    int expect_rssi;
+    int expect_code;
     if (clear) begin
       model_power[ch] = 0;
       model_sum[ch]   = 0;
@@ -576,7 +519,7 @@ module tb_agc #(
     // Output from P before the update
     expect_i = blank ? 0 : model_scale(model_power[ch], i);
     expect_q = blank ? 0 : model_scale(model_power[ch], q);
-    expect_rssi = model_rssi(model_power[ch]);
+    expect_code = model_code(model_power[ch]);
     if (!blank && model_power[ch] == 0 && x != 0) zero_power_beats++;
     model_checks++;
     if (last.i != expect_i || last.q != expect_q) begin
@@ -592,9 +535,9 @@ module tb_agc #(
            blank
            ));
     end
-    if ($signed(last.side[`MTK_SIDE_RSSI]) != expect_rssi) begin
+    if (last.side[`MTK_SIDE_RSSI] != expect_code) begin
       fail(ch, $sformatf(
-           "RSSI %0d, model %0d (P %0d)", $signed(last.side[`MTK_SIDE_RSSI]), expect_rssi,
+           "gain code %0d, model %0d (P %0d)", last.side[`MTK_SIDE_RSSI], expect_code,
            model_power[ch]));
     end
 
@@ -706,8 +649,6 @@ module tb_agc #(
       step[ch] = 2.0 * PI * ($itor($urandom_range(2000)) - 1000.0) / 8000.0;
       level_db[ch] = -20.0;
       blank_left[ch] = 0;
-      sq_prev[ch] = 1'b0;
-      cfg_sq_level[ch*8+:8] = 8'd60;
     end
 
     rst_n   = 1'b0;
@@ -722,7 +663,6 @@ module tb_agc #(
     case (scenario)
       "settle":  run_settle(channels, rate, 4);
       "impulse": run_impulse(channels);
-      "squelch": run_squelch(channels);
       "track":   run_track(channels);
       "model":   run_model(channels, beats);
       default:   $fatal(1, "unknown scenario %s", scenario);
