@@ -772,9 +772,10 @@ the side band, low on every other symbol.
 A clear starts the sample from a row of zeros: theta, wrap, I, Q, the three
 matched-filter outputs and the two earlier FLL corrections. A REACQ zeroes
 theta, wrap, I and the earlier corrections and keeps the matched-filter
-outputs and Q. The timing bank row holds these fields, 193 bits, unchanged
-by the timing preset. TRACK selects the gains of both loops for the sample
-that carries it.
+outputs and Q. The timing bank row holds these fields, 205 bits (theta 24,
+wrap 1, I 24, Q 24, the matched-filter outputs 6 x 16 and the corrections
+2 x 18), unchanged by the timing preset. TRACK selects the gains of both
+loops for the sample that carries it.
 
 6.6 Measured behaviour
 ----------------------

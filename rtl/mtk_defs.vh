@@ -77,7 +77,8 @@
 `define MTK_SIDE_SQ         8
 `define MTK_SIDE_CLIP       9
 `define MTK_SIDE_FREQ       25:10
-`define MTK_SIDE_W          26
+`define MTK_SIDE_SETTLE     26
+`define MTK_SIDE_W          27
 
 // Gain code G = 8 E + j of the AGC, in the RSSI field up to the filter array
 `define MTK_GAIN_EXP        7:3
@@ -94,8 +95,14 @@
 `define MTK_FLLH_GEN        73:70
 `define MTK_FLLH_W          74
 
-// Carrier estimate, 1/16 frequency LSB units
+// Carrier estimate (1/16 frequency LSB) and timing phase (2^-24 symbol)
 `define MTK_EST_W           21
+`define MTK_EST_THETA_W     24
+
+// Samples in SETTLE after the estimate, per rate
+`define MTK_EST_SETTLE_9K6  20
+`define MTK_EST_SETTLE_4K8  20
+`define MTK_EST_SETTLE_2K4  20
 
 // ----------------------------------------------------------------------------
 // Channel events

@@ -6,33 +6,35 @@
 module mtk_fll_timing #(
     parameter NUM_CHANNELS = 128
 ) (
-    input  wire                   clk,
-    input  wire                   rst_n,
-    input  wire                   s_valid,
-    input  wire [ `MTK_TAG_W-1:0] s_tag,
-    input  wire [`MTK_SIDE_W-1:0] s_side,
-    input  wire [`MTK_FILT_W-1:0] s_mf_i,
-    input  wire [`MTK_FILT_W-1:0] s_mf_q,
-    input  wire [`MTK_FILT_W-1:0] s_narrow_a_i,
-    input  wire [`MTK_FILT_W-1:0] s_narrow_a_q,
-    input  wire [`MTK_FILT_W-1:0] s_narrow_b_i,
-    input  wire [`MTK_FILT_W-1:0] s_narrow_b_q,
-    input  wire [`MTK_FILT_W-1:0] s_wide_a_i,
-    input  wire [`MTK_FILT_W-1:0] s_wide_a_q,
-    input  wire [`MTK_FILT_W-1:0] s_wide_b_i,
-    input  wire [`MTK_FILT_W-1:0] s_wide_b_q,
-    input  wire                   s_est_valid,
-    input  wire [ `MTK_EST_W-1:0] s_est_freq,
-    input  wire                   s_est_busy,
-    input  wire                   s_est_settle,
-    input  wire                   fll_rd_en,
-    input  wire [  `MTK_CH_W-1:0] fll_rd_channel,
-    output wire [`MTK_FLLH_W-1:0] fll_rd_data,
-    output wire                   m_valid,
-    output wire [ `MTK_TAG_W-1:0] m_tag,
-    output wire [`MTK_SIDE_W-1:0] m_side,
-    output wire [ `MTK_SYM_W-1:0] m_i,
-    output wire [ `MTK_SYM_W-1:0] m_q
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        s_valid,
+    input  wire [      `MTK_TAG_W-1:0] s_tag,
+    // Only CLIP and FREQ of the side band are handed on
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [     `MTK_SIDE_W-1:0] s_side,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [     `MTK_FILT_W-1:0] s_mf_i,
+    input  wire [     `MTK_FILT_W-1:0] s_mf_q,
+    input  wire [     `MTK_FILT_W-1:0] s_narrow_a_i,
+    input  wire [     `MTK_FILT_W-1:0] s_narrow_a_q,
+    input  wire [     `MTK_FILT_W-1:0] s_narrow_b_i,
+    input  wire [     `MTK_FILT_W-1:0] s_narrow_b_q,
+    input  wire                        s_sq,
+    input  wire [     `MTK_RSSI_W-1:0] s_rssi,
+    input  wire                        s_est_valid,
+    input  wire [      `MTK_EST_W-1:0] s_est_freq,
+    input  wire [`MTK_EST_THETA_W-1:0] s_est_theta,
+    input  wire                        s_est_busy,
+    input  wire                        s_est_settle,
+    input  wire                        fll_rd_en,
+    input  wire [       `MTK_CH_W-1:0] fll_rd_channel,
+    output wire [     `MTK_FLLH_W-1:0] fll_rd_data,
+    output wire                        m_valid,
+    output wire [      `MTK_TAG_W-1:0] m_tag,
+    output wire [     `MTK_SIDE_W-1:0] m_side,
+    output wire [      `MTK_SYM_W-1:0] m_i,
+    output wire [      `MTK_SYM_W-1:0] m_q
 );
 
   // ==========================================================================
@@ -78,25 +80,21 @@ module mtk_fll_timing #(
   // s_valid is at most once in 16 cycles, so one register per field holds
   // the sample until its result leaves.
   reg [`MTK_TAG_W-1:0] tag_reg;
-  reg [`MTK_SIDE_W-1:0] side_reg;
+  reg clip_reg;
+  reg [`MTK_FREQ_W-1:0] freq_reg;
   reg [X_W-1:0] mf_i_reg;
   reg [X_W-1:0] mf_q_reg;
   reg [X_W-1:0] narrow_a_i_reg;
   reg [X_W-1:0] narrow_a_q_reg;
   reg [X_W-1:0] narrow_b_i_reg;
   reg [X_W-1:0] narrow_b_q_reg;
-  reg [X_W-1:0] fll_a_i_reg;
-  reg [X_W-1:0] fll_a_q_reg;
-  reg [X_W-1:0] fll_b_i_reg;
-  reg [X_W-1:0] fll_b_q_reg;
-  reg fll_narrow_reg;
+  reg sq_reg;
+  reg [`MTK_RSSI_W-1:0] rssi_reg;
   reg est_valid_reg;
   reg est_busy_reg;
   reg est_settle_reg;
   reg [FLL_W-1:0] est_freq_reg;
-
-  // Narrow pair in tracking, and always at 9.6 kbaud
-  wire use_narrow = s_tag[`MTK_TAG_TRACK] || (s_tag[`MTK_TAG_RATE] == `MTK_RATE_9K6);
+  reg [PHASE_W-1:0] est_theta_reg;
 
   // Estimate saturated to the history entry
   wire est_high = !s_est_freq[EST_W-1] && (s_est_freq[EST_W-2:FLL_W-1] != {(EST_W - FLL_W) {1'b0}});
@@ -107,22 +105,21 @@ module mtk_fll_timing #(
   always @(posedge clk) begin
     if (s_valid) begin
       tag_reg        <= s_tag;
-      side_reg       <= s_side;
+      clip_reg       <= s_side[`MTK_SIDE_CLIP];
+      freq_reg       <= s_side[`MTK_SIDE_FREQ];
       mf_i_reg       <= s_mf_i;
       mf_q_reg       <= s_mf_q;
       narrow_a_i_reg <= s_narrow_a_i;
       narrow_a_q_reg <= s_narrow_a_q;
       narrow_b_i_reg <= s_narrow_b_i;
       narrow_b_q_reg <= s_narrow_b_q;
-      fll_a_i_reg    <= use_narrow ? s_narrow_a_i : s_wide_a_i;
-      fll_a_q_reg    <= use_narrow ? s_narrow_a_q : s_wide_a_q;
-      fll_b_i_reg    <= use_narrow ? s_narrow_b_i : s_wide_b_i;
-      fll_b_q_reg    <= use_narrow ? s_narrow_b_q : s_wide_b_q;
-      fll_narrow_reg <= use_narrow;
+      sq_reg         <= s_sq;
+      rssi_reg       <= s_rssi;
       est_valid_reg  <= s_est_valid;
       est_busy_reg   <= s_est_busy;
       est_settle_reg <= s_est_settle;
       est_freq_reg   <= est_saturated;
+      est_theta_reg  <= s_est_theta;
     end
   end
 
@@ -151,7 +148,8 @@ module mtk_fll_timing #(
       .wr_data(bank_wr_data)
   );
 
-  // Reset values: a clear zeroes the row, a reacquire only the loops
+  // Reset values: a clear zeroes the row, a reacquire only the loops. The
+  // carrier estimate then presets the timing NCO and clears the integrator.
   reg [STATE_W-1:0] state_reg;
   reg [STATE_W-1:0] state_next;
 
@@ -164,6 +162,11 @@ module mtk_fll_timing #(
       state_next[WRAP_BIT]           = 1'b0;
       state_next[INT_LSB+:INT_W]     = {INT_W{1'b0}};
       state_next[FLL_LSB+:2*FLL_W]   = {(2 * FLL_W) {1'b0}};
+    end
+    if (est_valid_reg) begin
+      state_next[PHASE_LSB+:PHASE_W] = est_theta_reg;
+      state_next[WRAP_BIT]           = 1'b0;
+      state_next[INT_LSB+:INT_W]     = {INT_W{1'b0}};
     end
   end
 
@@ -204,15 +207,11 @@ module mtk_fll_timing #(
       .stage          (stage),
       .track          (tag_reg[`MTK_TAG_TRACK]),
       .rate           (tag_reg[`MTK_TAG_RATE]),
-      .fll_narrow     (fll_narrow_reg),
+      .error_hold     (est_busy_reg || est_valid_reg),
       .narrow_a_i     (narrow_a_i_reg),
       .narrow_a_q     (narrow_a_q_reg),
       .narrow_b_i     (narrow_b_i_reg),
       .narrow_b_q     (narrow_b_q_reg),
-      .fll_a_i        (fll_a_i_reg),
-      .fll_a_q        (fll_a_q_reg),
-      .fll_b_i        (fll_b_i_reg),
-      .fll_b_q        (fll_b_q_reg),
       .phase          (phase),
       .integrator     (integrator),
       .power          (power),
@@ -226,7 +225,7 @@ module mtk_fll_timing #(
   // ==========================================================================
   // Correction of the sample
   // ==========================================================================
-  // The FLL is held while the carrier estimate is formed, and the estimate
+  // The FLL is held while the carrier estimator is busy, and the estimate
   // replaces the FLL correction of the sample that brings it.
   wire [FLL_W-1:0] correction = est_valid_reg ? est_freq_reg :
                                 est_busy_reg ? {FLL_W{1'b0}} : fll_correction;
@@ -321,8 +320,9 @@ module mtk_fll_timing #(
   // ==========================================================================
   // A clear or reacquire always leaves, with a zero symbol when no strobe
   // falls on it, so that the units downstream restart with the channel.
-  // Symbols leave as zero while the carrier estimate settles, because the
-  // filters still mix samples from before and after the correction.
+  // Symbols leave as zero with SETTLE while the carrier estimate settles,
+  // because the filters still mix samples from before and after the
+  // correction. SQ and RSSI are the burst detector's of the same sample.
   reg m_valid_reg;
   reg symbol_strobe_reg;
 
@@ -338,7 +338,7 @@ module mtk_fll_timing #(
 
   assign m_valid = m_valid_reg;
   assign m_tag   = tag_reg;
-  assign m_side  = side_reg;
+  assign m_side  = {est_settle_reg, freq_reg, clip_reg, sq_reg, rssi_reg};
   assign m_i     = symbol_strobe_reg ? symbol_i : {`MTK_SYM_W{1'b0}};
   assign m_q     = symbol_strobe_reg ? symbol_q : {`MTK_SYM_W{1'b0}};
 

@@ -256,10 +256,13 @@ module mtk_rx_top #(
   wire [`MTK_FILT_W-1:0]           flt_narrow_a_q;
   wire [`MTK_FILT_W-1:0]           flt_narrow_b_i;
   wire [`MTK_FILT_W-1:0]           flt_narrow_b_q;
+  // The FLL no longer takes the wide pair
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [`MTK_FILT_W-1:0]           flt_wide_a_i;
   wire [`MTK_FILT_W-1:0]           flt_wide_a_q;
   wire [`MTK_FILT_W-1:0]           flt_wide_b_i;
   wire [`MTK_FILT_W-1:0]           flt_wide_b_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   mtk_filter_array #(
       .NUM_CHANNELS(N)
@@ -295,6 +298,7 @@ module mtk_rx_top #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire                             est_valid;
   wire [`MTK_EST_W-1:0]            est_freq;
+  wire [`MTK_EST_THETA_W-1:0]      est_theta;
   wire                             est_busy;
   wire                             est_settle;
 
@@ -311,6 +315,7 @@ module mtk_rx_top #(
       .m_valid    (est_result_valid),
       .m_est_valid(est_valid),
       .m_est_freq (est_freq),
+      .m_est_theta(est_theta),
       .m_est_busy (est_busy),
       .m_est_settle(est_settle)
   );
@@ -338,12 +343,11 @@ module mtk_rx_top #(
       .s_narrow_a_q   (flt_narrow_a_q),
       .s_narrow_b_i   (flt_narrow_b_i),
       .s_narrow_b_q   (flt_narrow_b_q),
-      .s_wide_a_i     (flt_wide_a_i),
-      .s_wide_a_q     (flt_wide_a_q),
-      .s_wide_b_i     (flt_wide_b_i),
-      .s_wide_b_q     (flt_wide_b_q),
+      .s_sq           (burst_sq),
+      .s_rssi         (burst_rssi),
       .s_est_valid    (est_valid),
       .s_est_freq     (est_freq),
+      .s_est_theta    (est_theta),
       .s_est_busy     (est_busy),
       .s_est_settle   (est_settle),
       .fll_rd_en      (fll_rd_en),

@@ -15,15 +15,11 @@ module mtk_timing_loop #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                      track,
     input  wire [   `MTK_RATE_W-1:0] rate,
-    input  wire                      fll_narrow,
+    input  wire                      error_hold,
     input  wire [   `MTK_FILT_W-1:0] narrow_a_i,
     input  wire [   `MTK_FILT_W-1:0] narrow_a_q,
     input  wire [   `MTK_FILT_W-1:0] narrow_b_i,
     input  wire [   `MTK_FILT_W-1:0] narrow_b_q,
-    input  wire [   `MTK_FILT_W-1:0] fll_a_i,
-    input  wire [   `MTK_FILT_W-1:0] fll_a_q,
-    input  wire [   `MTK_FILT_W-1:0] fll_b_i,
-    input  wire [   `MTK_FILT_W-1:0] fll_b_q,
     input  wire [       PHASE_W-1:0] phase,
     input  wire [         INT_W-1:0] integrator,
     input  wire [       POWER_W-1:0] power,
@@ -39,9 +35,7 @@ module mtk_timing_loop #(
   // ==========================================================================
   localparam X_W = `MTK_FILT_W;
   localparam PROD_W = 2 * X_W;
-  localparam POW_W = PROD_W + 1;
   localparam SUM_W = PROD_W + 2;
-  localparam FLL_E_W = PROD_W + 1;
   localparam FLL_W = `MTK_FLL_ERR_W;
   localparam FLL_SAT_W = 12;
   localparam NORM_W = 16;
@@ -49,11 +43,17 @@ module mtk_timing_loop #(
   localparam ERR_W = 16;
   localparam SHIFT_W = 5;
 
-  // Error scaling, as right shifts of 4 Im(A conj(B))
-  localparam FLL_SCALE_NARROW = 13;
-  localparam FLL_SCALE_WIDE = 12;
-  localparam FLL_GAIN_ACQ = 0;
+  // Wide sums are split into a low half with its carry and a high half in
+  // the next cycle, because the full carry chains miss the clock.
+  localparam HALF_W = 16;
+  localparam HIGH_W = PROD_W - HALF_W;
+
+  // Error scaling, as right shifts of 4 Im(A conj(B)), narrow pair
+  localparam FLL_SCALE = 13;
+  localparam FLL_GAIN_ACQ = 3;
   localparam FLL_GAIN_TRACK = 3;
+  localparam FLL_SPLIT = 13;
+  localparam FLL_HIGH_W = PROD_W + 1 - FLL_SPLIT;
 
   // Power average: P / 256, attack 1/4, decay 1/32
   localparam POWER_DROP = 8;
@@ -108,10 +108,10 @@ module mtk_timing_loop #(
       mult1_a = narrow_a_q;
       mult1_b = narrow_b_q;
     end else if (stage[4]) begin
-      mult0_a = fll_a_q;
-      mult0_b = fll_b_i;
-      mult1_a = fll_a_i;
-      mult1_b = fll_b_q;
+      mult0_a = narrow_a_q;
+      mult0_b = narrow_b_i;
+      mult1_a = narrow_a_i;
+      mult1_b = narrow_b_q;
     end else if (stage[8]) begin
       mult0_a = y_norm_reg;
       mult0_b = {{(X_W - TRIG_W) {cos_reg[TRIG_W-1]}}, cos_reg};
@@ -140,26 +140,71 @@ module mtk_timing_loop #(
       .p  (mult1_p)
   );
 
-  wire signed [PROD_W-1:0] product0 = mult0_p;
-  wire signed [PROD_W-1:0] product1 = mult1_p;
-
   // ==========================================================================
   // Powers and cross product of the narrow pair
   // ==========================================================================
+  // X = Ai^2 + Aq^2 - Bi^2 - Bq^2 and P, the sum of the four squares, take
+  // their low halves in cycle 4 and their high halves in cycle 5. The cross
+  // product Y = 2 (Ai Bi + Aq Bq) follows a cycle later. The squares are
+  // never negative, so their high halves are unsigned.
+  localparam LOW_SUM_W = HALF_W + 3;
+  localparam HIGH_SUM_W = HIGH_W + 2;
+
   reg [PROD_W-1:0] square_a_reg;
   reg [PROD_W-1:0] square_b_reg;
-  reg [POW_W-1:0] power_a_reg;
-  reg [POW_W-1:0] power_b_reg;
+  reg [HIGH_W-1:0] square_aq_high_reg;
+  reg [HIGH_W-1:0] square_bq_high_reg;
+  reg [HALF_W-1:0] diff_low_reg;
+  reg [2:0] diff_carry_reg;
+  reg [HALF_W-POWER_DROP-1:0] total_low_reg;
+  reg [1:0] total_carry_reg;
+  reg [HALF_W-1:0] cross_low_reg;
+  reg cross_carry_reg;
+  reg [HIGH_W-1:0] cross_high0_reg;
+  reg [HIGH_W-1:0] cross_high1_reg;
   reg signed [SUM_W-1:0] diff_reg;
   reg signed [SUM_W-1:0] cross_reg;
   reg [SUM_W-POWER_DROP-1:0] total_reg;
 
-  // The average keeps P / 256
+  wire signed [LOW_SUM_W-1:0] diff_low = $signed(
+      {3'b000, square_a_reg[HALF_W-1:0]}
+  ) + $signed(
+      {3'b000, mult0_p[HALF_W-1:0]}
+  ) - $signed(
+      {3'b000, square_b_reg[HALF_W-1:0]}
+  ) - $signed(
+      {3'b000, mult1_p[HALF_W-1:0]}
+  );
+  // The average keeps P / 256, and Y fits one bit less than its sum
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [SUM_W-1:0] total_sum = {1'b0, power_a_reg} + {1'b0, power_b_reg};
+  wire [HALF_W+1:0] total_low = {2'b00, square_a_reg[HALF_W-1:0]} + {2'b00, mult0_p[HALF_W-1:0]} +
+      {2'b00, square_b_reg[HALF_W-1:0]} + {2'b00, mult1_p[HALF_W-1:0]};
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [ SUM_W-1:0] cross_sum = {{2{product0[PROD_W-1]}}, product0} +
-      {{2{product1[PROD_W-1]}}, product1};
+  wire [HALF_W:0] cross_low = {1'b0, mult0_p[HALF_W-1:0]} + {1'b0, mult1_p[HALF_W-1:0]};
+
+  wire signed [HIGH_SUM_W-1:0] diff_high = $signed(
+      {2'b00, square_a_reg[PROD_W-1:HALF_W]}
+  ) + $signed(
+      {2'b00, square_aq_high_reg}
+  ) - $signed(
+      {2'b00, square_b_reg[PROD_W-1:HALF_W]}
+  ) - $signed(
+      {2'b00, square_bq_high_reg}
+  ) + $signed(
+      {{(HIGH_SUM_W - 3) {diff_carry_reg[2]}}, diff_carry_reg}
+  );
+  wire [HIGH_SUM_W-1:0] total_high = {2'b00, square_a_reg[PROD_W-1:HALF_W]} +
+      {2'b00, square_aq_high_reg} + {2'b00, square_b_reg[PROD_W-1:HALF_W]} +
+      {2'b00, square_bq_high_reg} + {{(HIGH_SUM_W - 2) {1'b0}}, total_carry_reg};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [HIGH_SUM_W-1:0] cross_high = $signed(
+      {{2{cross_high0_reg[HIGH_W-1]}}, cross_high0_reg}
+  ) + $signed(
+      {{2{cross_high1_reg[HIGH_W-1]}}, cross_high1_reg}
+  ) + $signed(
+      {{(HIGH_SUM_W - 1) {1'b0}}, cross_carry_reg}
+  );
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     if (stage[3]) begin
@@ -167,13 +212,23 @@ module mtk_timing_loop #(
       square_b_reg <= mult1_p;
     end
     if (stage[4]) begin
-      power_a_reg <= {1'b0, square_a_reg} + {1'b0, mult0_p};
-      power_b_reg <= {1'b0, square_b_reg} + {1'b0, mult1_p};
+      square_aq_high_reg <= mult0_p[PROD_W-1:HALF_W];
+      square_bq_high_reg <= mult1_p[PROD_W-1:HALF_W];
+      diff_low_reg       <= diff_low[HALF_W-1:0];
+      diff_carry_reg     <= diff_low[HALF_W+2:HALF_W];
+      total_low_reg      <= total_low[HALF_W-1:POWER_DROP];
+      total_carry_reg    <= total_low[HALF_W+1:HALF_W];
     end
     if (stage[5]) begin
-      diff_reg  <= {1'b0, power_a_reg} - {1'b0, power_b_reg};
-      total_reg <= total_sum[SUM_W-1:POWER_DROP];
-      cross_reg <= cross_sum <<< 1;
+      diff_reg        <= {diff_high, diff_low_reg};
+      total_reg       <= {total_high, total_low_reg};
+      cross_low_reg   <= cross_low[HALF_W-1:0];
+      cross_carry_reg <= cross_low[HALF_W];
+      cross_high0_reg <= mult0_p[PROD_W-1:HALF_W];
+      cross_high1_reg <= mult1_p[PROD_W-1:HALF_W];
+    end
+    if (stage[6]) begin
+      cross_reg <= {cross_high[HIGH_SUM_W-2:0], cross_low_reg, 1'b0};
     end
   end
 
@@ -184,9 +239,15 @@ module mtk_timing_loop #(
   // to carry the carrier estimate.
   // The factor 4 of the error is folded into the shift, and so is the
   // decimation, which keeps the loop bandwidth in symbols the same at
-  // every rate.
-  reg [SHIFT_W-1:0] fll_shift_reg;
+  // every rate. The shift is at least FLL_SPLIT + 1, so the low bits of the
+  // difference only pass on their carry, and the rounding half goes into
+  // the high half.
+  reg [SHIFT_W-1:0] fll_drop_reg;
+  reg [2:0] fll_half_reg;
   reg [SHIFT_W-1:0] rate_shift;
+  wire [SHIFT_W-1:0] fll_gain = track ? FLL_GAIN_TRACK[SHIFT_W-1:0] : FLL_GAIN_ACQ[SHIFT_W-1:0];
+  wire [SHIFT_W-1:0] fll_drop = FLL_SCALE[SHIFT_W-1:0] + fll_gain + rate_shift - 5'd2 -
+      FLL_SPLIT[SHIFT_W-1:0];
 
   always @(*) begin
     case (rate)
@@ -198,40 +259,46 @@ module mtk_timing_loop #(
 
   always @(posedge clk) begin
     if (stage[1]) begin
-      fll_shift_reg <= (fll_narrow ? FLL_SCALE_NARROW[SHIFT_W-1:0] : FLL_SCALE_WIDE[SHIFT_W-1:0]) +
-          (track ? FLL_GAIN_TRACK[SHIFT_W-1:0] : FLL_GAIN_ACQ[SHIFT_W-1:0]) + rate_shift - 5'd2;
+      fll_drop_reg <= fll_drop;
+      fll_half_reg <= 3'd1 << (fll_drop - 5'd1);
     end
   end
 
-  reg signed [FLL_E_W-1:0] fll_error_reg;
+  reg fll_carry_reg;
+  reg [PROD_W-FLL_SPLIT-1:0] fll_high0_reg;
+  reg [PROD_W-FLL_SPLIT-1:0] fll_high1_reg;
+  reg signed [FLL_HIGH_W-1:0] fll_rounded_reg;
   reg [FLL_W-1:0] fll_correction_reg;
 
-  wire signed [FLL_E_W-1:0] fll_half = $signed(
-      {{(FLL_E_W - 1) {1'b0}}, 1'b1} << (fll_shift_reg - 5'd1)
-  );
-  reg signed [FLL_E_W-1:0] fll_rounded_reg;
-  wire signed [FLL_E_W-1:0] fll_scaled = fll_rounded_reg >>> fll_shift_reg;
+  wire [FLL_SPLIT:0] fll_low = {1'b0, mult0_p[FLL_SPLIT-1:0]} + {1'b0, ~mult1_p[FLL_SPLIT-1:0]} +
+      {{FLL_SPLIT{1'b0}}, 1'b1};
+  wire signed [FLL_HIGH_W-1:0] fll_rounded = {fll_high0_reg[PROD_W-FLL_SPLIT-1], fll_high0_reg} +
+      ~{fll_high1_reg[PROD_W-FLL_SPLIT-1], fll_high1_reg} +
+      {{(FLL_HIGH_W - 1) {1'b0}}, fll_carry_reg} + {{(FLL_HIGH_W - 3) {1'b0}}, fll_half_reg};
+  wire signed [FLL_HIGH_W-1:0] fll_scaled = fll_rounded_reg >>> fll_drop_reg;
 
   always @(posedge clk) begin
     if (stage[6]) begin
-      fll_error_reg <= {product0[PROD_W-1], product0} - {product1[PROD_W-1], product1};
+      fll_carry_reg <= fll_low[FLL_SPLIT];
+      fll_high0_reg <= mult0_p[PROD_W-1:FLL_SPLIT];
+      fll_high1_reg <= mult1_p[PROD_W-1:FLL_SPLIT];
     end
-    // The rounding add gets its own cycle ahead of the shift and the
-    // saturation, which together missed the clock.
     if (stage[7]) begin
-      fll_rounded_reg <= fll_error_reg + fll_half;
+      fll_rounded_reg <= fll_rounded;
     end
     if (stage[8]) begin
       if (fll_scaled > $signed(
-              {{(FLL_E_W - FLL_SAT_W + 1) {1'b0}}, {(FLL_SAT_W - 1) {1'b1}}}
+              {{(FLL_HIGH_W - FLL_SAT_W + 1) {1'b0}}, {(FLL_SAT_W - 1) {1'b1}}}
           )) begin
         fll_correction_reg <= {{(FLL_W - FLL_SAT_W + 1) {1'b0}}, {(FLL_SAT_W - 1) {1'b1}}};
       end else if (fll_scaled < $signed(
-              {{(FLL_E_W - FLL_SAT_W + 1) {1'b1}}, {(FLL_SAT_W - 1) {1'b0}}}
+              {{(FLL_HIGH_W - FLL_SAT_W + 1) {1'b1}}, {(FLL_SAT_W - 1) {1'b0}}}
           )) begin
         fll_correction_reg <= {{(FLL_W - FLL_SAT_W + 1) {1'b1}}, {(FLL_SAT_W - 1) {1'b0}}};
       end else begin
-        fll_correction_reg <= fll_scaled[FLL_W-1:0];
+        fll_correction_reg <= {
+          {(FLL_W - FLL_SAT_W) {fll_scaled[FLL_SAT_W-1]}}, fll_scaled[FLL_SAT_W-1:0]
+        };
       end
     end
   end
@@ -262,30 +329,30 @@ module mtk_timing_loop #(
     end
   end
 
-  reg signed [SUM_W-1:0] x_shift_reg;
-  reg signed [SUM_W-1:0] y_shift_reg;
-
-  function [NORM_W-1:0] saturate_norm;
+  // The range test shifts the unshifted word by NORM_W - 1 more bits, so
+  // that it runs beside the shift instead of after it.
+  function [NORM_W-1:0] normalise;
     input signed [SUM_W-1:0] value;
+    input [SHIFT_W-1:0] shift;
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg signed [SUM_W-1:0] shifted;
+    /* verilator lint_on UNUSEDSIGNAL */
+    reg signed [SUM_W-1:0] above;
     begin
-      if (value > $signed({{(SUM_W - NORM_W + 1) {1'b0}}, {(NORM_W - 1) {1'b1}}})) begin
-        saturate_norm = {1'b0, {(NORM_W - 1) {1'b1}}};
-      end else if (value < $signed({{(SUM_W - NORM_W + 1) {1'b1}}, {(NORM_W - 1) {1'b0}}})) begin
-        saturate_norm = {1'b1, {(NORM_W - 1) {1'b0}}};
+      shifted = value >>> shift;
+      above   = value >>> ({1'b0, shift} + (NORM_W - 1));
+      if (above == {SUM_W{1'b0}} || above == {SUM_W{1'b1}}) begin
+        normalise = shifted[NORM_W-1:0];
       end else begin
-        saturate_norm = value[NORM_W-1:0];
+        normalise = {value[SUM_W-1], {(NORM_W - 1) {!value[SUM_W-1]}}};
       end
     end
   endfunction
 
   always @(posedge clk) begin
-    if (stage[6]) begin
-      x_shift_reg <= diff_reg >>> norm_shift_reg;
-      y_shift_reg <= cross_reg >>> norm_shift_reg;
-    end
     if (stage[7]) begin
-      x_norm_reg <= saturate_norm(x_shift_reg);
-      y_norm_reg <= saturate_norm(y_shift_reg);
+      x_norm_reg <= normalise(diff_reg, norm_shift_reg);
+      y_norm_reg <= normalise(cross_reg, norm_shift_reg);
     end
   end
 
@@ -367,27 +434,29 @@ module mtk_timing_loop #(
   // ==========================================================================
   // Timing error
   // ==========================================================================
-  localparam ROT_W = PROD_W + 1;
+  // The rotation keeps the magnitude of Xn + jYn, so each product fits 27
+  // bits and the error fits ERR_W bits without saturation. Only the borrow
+  // of the low ERR_SHIFT bits is kept from the first cycle.
+  reg rotated_carry_reg;
+  reg [ERR_W-1:0] rotated_high0_reg;
+  reg [ERR_W-1:0] rotated_high1_reg;
+  reg signed [ERR_W-1:0] error_reg;
 
-  reg signed  [ROT_W-1:0] rotated_reg;
-  reg signed  [ERR_W-1:0] error_reg;
-
-  wire signed [ROT_W-1:0] rotated_shift = rotated_reg >>> ERR_SHIFT;
+  wire [ERR_SHIFT:0] rotated_low = {1'b0, mult0_p[ERR_SHIFT-1:0]} +
+      {1'b0, ~mult1_p[ERR_SHIFT-1:0]} + {{ERR_SHIFT{1'b0}}, 1'b1};
+  wire [ERR_W-1:0] rotated = rotated_high0_reg + ~rotated_high1_reg +
+      {{(ERR_W - 1) {1'b0}}, rotated_carry_reg};
 
   always @(posedge clk) begin
     if (stage[10]) begin
-      rotated_reg <= {product0[PROD_W-1], product0} - {product1[PROD_W-1], product1};
+      rotated_carry_reg <= rotated_low[ERR_SHIFT];
+      rotated_high0_reg <= mult0_p[ERR_SHIFT+:ERR_W];
+      rotated_high1_reg <= mult1_p[ERR_SHIFT+:ERR_W];
     end
+    // The error is zero while the carrier estimator is busy and on the
+    // sample that presets the loop
     if (stage[11]) begin
-      if (rotated_shift > $signed({{(ROT_W - ERR_W + 1) {1'b0}}, {(ERR_W - 1) {1'b1}}})) begin
-        error_reg <= {1'b0, {(ERR_W - 1) {1'b1}}};
-      end else if (rotated_shift < $signed(
-              {{(ROT_W - ERR_W + 1) {1'b1}}, {(ERR_W - 1) {1'b0}}}
-          )) begin
-        error_reg <= {1'b1, {(ERR_W - 1) {1'b0}}};
-      end else begin
-        error_reg <= rotated_shift[ERR_W-1:0];
-      end
+      error_reg <= error_hold ? {ERR_W{1'b0}} : rotated;
     end
   end
 

@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# gen_vectors.py : stimulus tables of the FLL and timing unit tests
+# gen_vectors.py : stimulus and expected values of the FLL and timing tests
 # =============================================================================
 """Write the stimulus of the FLL and timing unit tests.
 
@@ -12,19 +12,26 @@ filter outputs from it, for any clock offset, as sum_k s_k g(t - k).
 pulse_rrc.hex holds the transmitted pulse itself at the filter input level,
 for the testbench that drives the filter array.
 
-fll_vectors.hex holds band-edge outputs for a set of carrier offsets, and
-fll_expected.txt the mean of 4 Im(A conj(B)) of each case.
+fll_vectors.hex holds narrow band-edge outputs for a set of carrier offsets,
+and fll_expected.txt the rate, the offset and the mean of 4 Im(A conj(B)) of
+each case.
 
-pullin_*.txt hold derotator input beats at 9.6 kbaud for the FLL pull-in
-tests: a 32-symbol alternating preamble, then random data, at the AGC level
-with a carrier offset per channel. The first line is the channel count, the
-next lines the offset of each channel in frequency-word units, then one beat
-per line as channel, I and Q.
+pullin_*.txt hold derotator input beats at 9.6 kbaud for the FLL tests
+behind the carrier estimate: a 32-symbol alternating preamble, then random
+data, at the AGC level with a carrier offset per channel. The first line is
+the channel count, the next lines the offset of each channel in
+frequency-word units and the carrier estimate handed to the unit, in 1/16 of
+a frequency-word LSB, then one beat per line as channel, I and Q.
+
+exact_<case>.txt hold filter outputs and estimator results for several
+channels, with the unit's outputs and history rows computed by the integer
+formulas of the demodulation algorithm, sections 4.2, 4.4.5 and 6, one
+sample per line (see EXACT_FIELDS).
 
 Filter outputs follow the demodulation algorithm, section 5: the 12-bit
 coefficients of the filter table, an input of 64 rms per component at the
 AGC level, and the output gains listed there (8 for the matched filter, 4
-for the narrow pair, 16 for the wide pair).
+for the narrow pair).
 """
 
 import argparse
@@ -40,6 +47,7 @@ sys.path.insert(0, os.path.join(ROOT, "rtl", "gen"))
 import gen_filter_coeffs as coeffs  # noqa: E402
 
 SPS = 4
+TAPS_HALF = 16
 RESOLUTION = 64
 SPAN = 12
 PULSE_SPAN = 8
@@ -49,9 +57,16 @@ FLL_SAMPLES = 256
 FLL_WARMUP = 64
 FLL_SEED = 11
 
-# Carrier offsets of the FLL cases in cycles per symbol
-NARROW_OFFSETS = [-0.1, -0.05, -0.02, 0.0, 0.02, 0.05, 0.1]
-WIDE_OFFSETS = [-0.5, -0.25, -0.1, 0.0, 0.1, 0.25, 0.5]
+# Filters: kind, f0, W, output gain
+FILTERS = {
+    "mf": ("rrc", None, None, 8.0),
+    "narrow_a": ("even", 0.625, 0.5, 4.0),
+    "narrow_b": ("odd", 0.625, 0.5, 4.0),
+}
+
+# Carrier offsets of the FLL cases in cycles per symbol, run twice with
+# other data, the rate taking 9.6, 4.8 and 2.4 kbaud in turn
+FLL_OFFSETS = [-0.1, -0.05, -0.02, 0.0, 0.02, 0.05, 0.1]
 
 # Pull-in cases: carrier offsets in Hz per channel, noise rms per component
 PULLIN_CASES = {
@@ -63,19 +78,30 @@ PULLIN_SYMBOLS = 240
 PREAMBLE = 32
 AGC_LEVEL = 256.0
 BEAT_RATE = 38400.0
+SYMBOL_RATE = 9600.0
 FREQ_UNIT = BEAT_RATE / 65536.0
+# Estimate error handed to the unit, in symbol rates, alternating in sign;
+# section 10.1 gives 0.02 as the 99th percentile
+PULLIN_RESIDUAL = 0.02
 
-FILTERS = {"mf": 0, "narrow_a": 1, "wide_a": 2, "narrow_b": 3, "wide_b": 4}
-GAINS = {0: 8.0, 1: 4.0, 2: 16.0, 3: 4.0, 4: 16.0}
+# Exact cases: seed, channels, samples per channel, share of random words
+EXACT_CASES = {
+    "exact_mixed.txt": (41, 4, 1400, 0.08),
+    "exact_clean.txt": (42, 2, 1600, 0.0),
+}
+EXACT_FIELDS = ("ch clr reacq track rate sidx gen "
+                "mf_i mf_q a_i a_q b_i b_q "
+                "est_valid est_busy est_settle est_freq est_theta sq rssi side "
+                "m_valid m_i m_q m_side history")
 
 
 def taps():
-    table = coeffs.table()
     full = {}
-    for code, _name, kind, _f0, _w in coeffs.FILTERS:
-        half = table[code]
+    for name, (kind, f0, width, gain) in FILTERS.items():
+        half = [coeffs.quantize(coeffs.tap_value(kind, f0, width, j - TAPS_HALF))
+                for j in range(TAPS_HALF + 1)]
         sign = -1 if kind == "odd" else 1
-        full[code] = GAINS[code] * np.array(half + [sign * v for v in half[-2::-1]], float) / 1024.0
+        full[name] = gain * np.array(half + [sign * v for v in half[-2::-1]], float) / 1024.0
     return full
 
 
@@ -88,9 +114,9 @@ def pulse_amplitude():
     return math.sqrt(2.0) * LEVEL
 
 
-def composite(code, tap_table):
+def composite(name, tap_table):
     """g(tau) = sum_m h(m) p(tau - m / SPS), tau in 1 / RESOLUTION steps."""
-    h = tap_table[code]
+    h = tap_table[name]
     tau = np.arange(-SPAN * RESOLUTION, SPAN * RESOLUTION) / RESOLUTION
     out = np.zeros(len(tau))
     for j, c in enumerate(h):
@@ -110,10 +136,11 @@ def write_hex(path, values, width):
             handle.write("%0*x\n" % (digits, int(v) & mask))
 
 
-def synth(nsym, fo, rng):
+def synth(nsym, fo, rng, delay=0.0, ppm=0.0, preamble=0):
     sym = rng.choice([-1.0, 1.0], nsym)
+    sym[:preamble] = [1.0 if k % 2 == 0 else -1.0 for k in range(preamble)]
     n = np.arange(SPS * nsym)
-    t = n / SPS
+    t = n / SPS * (1.0 + ppm * 1e-6) - delay
     x = np.zeros(len(n), complex)
     for k, s in enumerate(sym):
         near = np.abs(t - k) <= PULSE_SPAN
@@ -122,24 +149,34 @@ def synth(nsym, fo, rng):
     return x
 
 
+def filter_word(values):
+    return np.clip(np.round(values), -32768, 32767).astype(np.int64)
+
+
+# -----------------------------------------------------------------------------
+# FLL slope cases
+# -----------------------------------------------------------------------------
+
 def fll_cases(tap_table, out):
     rng = np.random.default_rng(FLL_SEED)
     rows = []
     expected = []
     nsym = (FLL_SAMPLES + FLL_WARMUP) // SPS + 2 * PULSE_SPAN
-    for pair, offsets, a_code, b_code in (("narrow", NARROW_OFFSETS, 1, 3),
-                                          ("wide", WIDE_OFFSETS, 2, 4)):
-        for fo in offsets:
+    number = 0
+    for _round in range(2):
+        for fo in FLL_OFFSETS:
+            rate = number % 3
+            number += 1
             x = synth(nsym, fo, rng)
-            a = np.convolve(x, tap_table[a_code])
-            b = np.convolve(x, tap_table[b_code])
+            a = np.convolve(x, tap_table["narrow_a"])
+            b = np.convolve(x, tap_table["narrow_b"])
             start = SPS * PULSE_SPAN + FLL_WARMUP
             a = a[start:start + FLL_SAMPLES]
             b = b[start:start + FLL_SAMPLES]
-            ai, aq = np.clip(np.round(a.real), -32768, 32767), np.clip(np.round(a.imag), -32768, 32767)
-            bi, bq = np.clip(np.round(b.real), -32768, 32767), np.clip(np.round(b.imag), -32768, 32767)
+            ai, aq = filter_word(a.real), filter_word(a.imag)
+            bi, bq = filter_word(b.real), filter_word(b.imag)
             error = 4.0 * (aq * bi - ai * bq)
-            expected.append((pair, fo, float(np.mean(error))))
+            expected.append((rate, fo, float(np.mean(error))))
             for k in range(FLL_SAMPLES):
                 word = 0
                 for v in (bq[k], bi[k], aq[k], ai[k]):
@@ -149,10 +186,13 @@ def fll_cases(tap_table, out):
         for word in rows:
             handle.write("%016x\n" % word)
     with open(os.path.join(out, "fll_expected.txt"), "w") as handle:
-        for pair, fo, mean in expected:
-            handle.write("%d %d %.1f\n" % (1 if pair == "narrow" else 0,
-                                           int(round(fo * 1000)), mean))
+        for rate, fo, mean in expected:
+            handle.write("%d %d %.1f\n" % (rate, int(round(fo * 1000)), mean))
 
+
+# -----------------------------------------------------------------------------
+# Pull-in beats
+# -----------------------------------------------------------------------------
 
 def pullin_beats(path, offsets, noise, seed):
     """Beats of one channel per offset, interleaved slot by slot."""
@@ -174,11 +214,239 @@ def pullin_beats(path, offsets, noise, seed):
         waves.append(np.clip(np.round(x.real), -2047, 2047) + 1j * np.clip(np.round(x.imag), -2047, 2047))
     with open(path, "w") as handle:
         handle.write("%d\n" % len(offsets))
-        for offset in offsets:
-            handle.write("%d\n" % int(round(offset / FREQ_UNIT)))
+        for number, offset in enumerate(offsets):
+            residual = PULLIN_RESIDUAL * SYMBOL_RATE * (1 if number % 2 == 0 else -1)
+            estimate = int(round(16.0 * (offset + residual) / FREQ_UNIT))
+            handle.write("%d %d\n" % (int(round(offset / FREQ_UNIT)), estimate))
         for k in range(len(n)):
             for channel, wave in enumerate(waves):
                 handle.write("%d %d %d\n" % (channel, int(wave[k].real), int(wave[k].imag)))
+
+
+# -----------------------------------------------------------------------------
+# Integer model of sections 4.2, 4.4.5 and 6
+# -----------------------------------------------------------------------------
+
+FLL_SCALE = 13
+# EST_SETTLE per rate, section 9
+EST_SETTLE = {0: 20, 1: 20, 2: 20}
+FLL_GAIN = 3
+FLL_SAT_W = 12
+ENTRY_W = 18
+PHASE_W = 24
+KP = (7, 3)
+KI = (2, 0)
+
+
+def saturate(value, width):
+    return max(-(1 << (width - 1)), min((1 << (width - 1)) - 1, value))
+
+
+def round_away(value):
+    return int(math.copysign(math.floor(abs(value) + 0.5), value))
+
+
+class Channel:
+    def __init__(self):
+        self.clear()
+
+    def clear(self):
+        self.theta = 0
+        self.wrap = 0
+        self.integ = 0
+        self.power = 0
+        self.mf = [0j, 0j, 0j]
+        self.prev = [0, 0]
+
+
+def fll_correction(a, b, rate):
+    error = 4 * (a[1] * b[0] - a[0] * b[1])
+    k = FLL_SCALE + FLL_GAIN + rate
+    return saturate((error + (1 << (k - 1))) >> k, FLL_SAT_W)
+
+
+def timing_error(state, a, b):
+    x = a[0] * a[0] + a[1] * a[1] - b[0] * b[0] - b[1] * b[1]
+    y = 2 * (a[0] * b[0] + a[1] * b[1])
+    p = min((a[0] * a[0] + a[1] * a[1] + b[0] * b[0] + b[1] * b[1]) >> 8, (1 << 24) - 1)
+    lead = max(state.power.bit_length() - 1, 0)
+    shift = max(lead - 4, 0)
+    xn = saturate(x >> shift, 16)
+    yn = saturate(y >> shift, 16)
+    if p > state.power:
+        state.power += (p - state.power) >> 2
+    else:
+        state.power -= (state.power - p) >> 5
+    phi = ((state.theta >> 16) + 64) % 256
+    c = round_away(2047 * math.cos(2 * math.pi * phi / 256))
+    s = round_away(2047 * math.sin(2 * math.pi * phi / 256))
+    return saturate((yn * c - xn * s) >> 12, 16)
+
+
+def farrow(x, mu):
+    x0, x1, x2, x3 = x
+    d3 = -x0 + 3 * x1 - 3 * x2 + x3
+    d2 = 3 * x0 - 6 * x1 + 3 * x2
+    d1 = -2 * x0 - 3 * x1 + 6 * x2 - x3
+    t2 = d2 + ((d3 * mu) >> 12)
+    t1 = d1 + ((t2 * mu) >> 12)
+    v = (mu * 2731) >> 14
+    return saturate(x1 + ((t1 * v + (1 << 11)) >> 12), 16)
+
+
+def model_sample(state, s):
+    """One sample of a channel: outputs and history row, row updated."""
+    if s["clr"]:
+        state.clear()
+    elif s["reacq"]:
+        state.theta = 0
+        state.wrap = 0
+        state.integ = 0
+        state.prev = [0, 0]
+    if s["est_valid"]:
+        state.theta = s["est_theta"]
+        state.wrap = 0
+        state.integ = 0
+    strobe = state.wrap
+    theta_row = state.theta
+    a = (s["a_i"], s["a_q"])
+    b = (s["b_i"], s["b_q"])
+
+    # Correction and history row
+    if s["est_valid"]:
+        correction = saturate(s["est_freq"], ENTRY_W)
+    elif s["est_busy"]:
+        correction = 0
+    else:
+        correction = fll_correction(a, b, s["rate"])
+    mask = (1 << ENTRY_W) - 1
+    history = ((s["gen"] << 70) | (s["sidx"] << 54) | ((state.prev[1] & mask) << 36)
+               | ((state.prev[0] & mask) << 18) | (correction & mask))
+    state.prev = [correction, state.prev[0]]
+
+    # Loop
+    error = timing_error(state, a, b)
+    if s["est_busy"] or s["est_valid"]:
+        error = 0
+    track = s["track"]
+    state.integ = saturate(state.integ + (error << KI[track]), 24)
+    total = state.theta + (1 << 22) + (error << KP[track]) + (state.integ >> 8)
+    assert total >= 0
+    state.theta = total % (1 << PHASE_W)
+    state.wrap = int(total >= (1 << PHASE_W))
+
+    # Symbol from x0 to x3, samples n - 3 to n
+    mf = complex(s["mf_i"], s["mf_q"])
+    history_mf = [state.mf[2], state.mf[1], state.mf[0], mf]
+    state.mf = [mf, state.mf[0], state.mf[1]]
+    m_i = m_q = 0
+    if strobe and not s["est_settle"]:
+        mu = 4096 - min(theta_row >> 10, 4096)
+        m_i = farrow([int(v.real) for v in history_mf], mu)
+        m_q = farrow([int(v.imag) for v in history_mf], mu)
+    m_valid = int(bool(strobe or s["clr"] or s["reacq"]))
+    side = ((s["side"] & ~0x1FF & ((1 << 26) - 1)) | (s["est_settle"] << 26)
+            | (s["sq"] << 8) | (s["rssi"] & 0xFF))
+    return m_valid, m_i, m_q, side, history
+
+
+def exact_case(path, seed, channels, samples, random_share, tap_table):
+    rng = np.random.default_rng(seed)
+    streams = []
+    for ch in range(channels):
+        fo = rng.uniform(-0.02, 0.02)
+        ppm = rng.choice([-100.0, 100.0])
+        nsym = samples // SPS + 2 * PULSE_SPAN + 8
+        x = synth(nsym, fo, rng, delay=rng.uniform(0.0, 1.0), ppm=ppm, preamble=40)
+        x *= np.exp(2j * np.pi * rng.uniform())
+        if ch % 2 == 1:
+            x *= 10.0 ** (rng.uniform(-12.0, 6.0) / 20.0)
+        outputs = {name: np.convolve(x, tap_table[name])[2 * TAPS_HALF:] for name in FILTERS}
+        streams.append(outputs)
+
+    states = [Channel() for _ in range(channels)]
+    sidx = [0] * channels
+    gen = [int(rng.integers(16)) for _ in range(channels)]
+    count = [0] * channels
+    track = [0] * channels
+    rate = [ch % 3 for ch in range(channels)]
+    # Estimator per channel: samples to the estimate, then SETTLE
+    est_wait = [int(rng.integers(20, 120)) for _ in range(channels)]
+    est_settle = [0] * channels
+    est_idle = [False] * channels
+    lines = ["# " + EXACT_FIELDS]
+    total = channels * samples
+    done = 0
+    while done < total:
+        ch = int(rng.integers(channels))
+        if count[ch] >= samples:
+            continue
+        n = count[ch]
+        count[ch] += 1
+        done += 1
+        draw = rng.uniform()
+        clr = int(n == 0 or draw < 0.004)
+        reacq = int(not clr and draw < 0.012)
+        if clr:
+            gen[ch] = (gen[ch] + 1) % 16
+            sidx[ch] = 0
+        if clr or reacq:
+            track[ch] = 0
+            if clr or est_idle[ch] or est_settle[ch] > 0:
+                est_wait[ch] = int(rng.integers(20, 120))
+            est_settle[ch] = 0
+            est_idle[ch] = False
+        elif not track[ch] and rng.uniform() < 0.004:
+            track[ch] = 1
+        if track[ch] and not est_idle[ch]:
+            est_idle[ch] = True
+            est_settle[ch] = 0
+            est_wait[ch] = -1
+
+        # Estimator outputs
+        est_valid = est_busy = settle = 0
+        est_freq = est_theta = 0
+        if not est_idle[ch]:
+            if est_settle[ch] > 0:
+                settle = est_busy = 1
+                est_settle[ch] -= 1
+                if est_settle[ch] == 0:
+                    est_idle[ch] = True
+            elif est_wait[ch] > 0 or clr or reacq:
+                # A clear or a REACQ never carries the estimate
+                est_busy = 1
+                est_wait[ch] = max(est_wait[ch] - 1, 0)
+            else:
+                est_valid = 1
+                est_settle[ch] = EST_SETTLE[rate[ch]]
+                big = rng.uniform() < 0.3
+                est_freq = int(rng.integers(-(1 << 20), 1 << 20) if big
+                               else rng.integers(-(1 << 16), 1 << 16))
+                est_theta = int(rng.integers(1 << 24))
+
+        words = {}
+        stream = streams[ch]
+        index = n % (len(stream["mf"]) - 1)
+        for name, (key_i, key_q) in (("mf", ("mf_i", "mf_q")), ("narrow_a", ("a_i", "a_q")),
+                                     ("narrow_b", ("b_i", "b_q"))):
+            value = stream[name][index]
+            words[key_i] = int(filter_word(value.real))
+            words[key_q] = int(filter_word(value.imag))
+            if rng.uniform() < random_share:
+                words[key_i] = int(rng.integers(-32768, 32768))
+                words[key_q] = int(rng.integers(-32768, 32768))
+        s = dict(ch=ch, clr=clr, reacq=reacq, track=track[ch], rate=rate[ch],
+                 sidx=sidx[ch], gen=gen[ch], est_valid=est_valid, est_busy=est_busy,
+                 est_settle=settle, est_freq=est_freq, est_theta=est_theta,
+                 sq=int(rng.integers(2)), rssi=int(rng.integers(-128, 128)),
+                 side=int(rng.integers(1 << 26)), **words)
+        m_valid, m_i, m_q, m_side, history = model_sample(states[ch], s)
+        sidx[ch] = (sidx[ch] + 1) % (1 << 16)
+        fields = [s[name] for name in EXACT_FIELDS.split()[:20]]
+        lines.append(" ".join(str(v) for v in fields) + " %x %d %d %d %x %x" % (
+            s["side"], m_valid, m_i, m_q, m_side, history))
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
 
 
 def main():
@@ -188,7 +456,7 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     tap_table = taps()
     for name in ("mf", "narrow_a", "narrow_b"):
-        g = composite(FILTERS[name], tap_table)
+        g = composite(name, tap_table)
         write_hex(os.path.join(args.out, "pulse_%s.hex" % name),
                   np.round(g * (1 << PULSE_FRAC)), 24)
     tau = np.arange(-SPAN * RESOLUTION, SPAN * RESOLUTION) / RESOLUTION
@@ -199,6 +467,8 @@ def main():
     fll_cases(tap_table, args.out)
     for name, (offsets, noise, seed) in PULLIN_CASES.items():
         pullin_beats(os.path.join(args.out, name), offsets, noise, seed)
+    for name, (seed, channels, samples, share) in EXACT_CASES.items():
+        exact_case(os.path.join(args.out, name), seed, channels, samples, share, tap_table)
 
 
 if __name__ == "__main__":

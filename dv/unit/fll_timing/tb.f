@@ -28,3 +28,4 @@ dv/unit/fll_timing/tb_fll_timing_fll.sv
 dv/unit/fll_timing/tb_fll_timing_chain.sv
 dv/unit/fll_timing/tb_fll_timing_events.sv
 dv/unit/fll_timing/tb_fll_timing_pullin.sv
+dv/unit/fll_timing/tb_fll_timing_exact.sv

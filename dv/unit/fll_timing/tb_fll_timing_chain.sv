@@ -56,7 +56,7 @@ module tb_fll_timing_chain #(
   wire                   f_valid;
   wire [ `MTK_TAG_W-1:0] f_tag;
   wire [`MTK_SIDE_W-1:0] f_side;
-  wire [`MTK_FILT_W-1:0] f_out               [10];
+  wire [`MTK_FILT_W-1:0] f_out               [6];
   wire                   m_valid;
   wire [ `MTK_TAG_W-1:0] m_tag;
   wire [`MTK_SIDE_W-1:0] m_side;
@@ -82,11 +82,7 @@ module tb_fll_timing_chain #(
       .m_narrow_a_i(f_out[2]),
       .m_narrow_a_q(f_out[3]),
       .m_narrow_b_i(f_out[4]),
-      .m_narrow_b_q(f_out[5]),
-      .m_wide_a_i  (f_out[6]),
-      .m_wide_a_q  (f_out[7]),
-      .m_wide_b_i  (f_out[8]),
-      .m_wide_b_q  (f_out[9])
+      .m_narrow_b_q(f_out[5])
   );
 
   mtk_fll_timing #(
@@ -103,12 +99,11 @@ module tb_fll_timing_chain #(
       .s_narrow_a_q  (f_out[3]),
       .s_narrow_b_i  (f_out[4]),
       .s_narrow_b_q  (f_out[5]),
-      .s_wide_a_i    (f_out[6]),
-      .s_wide_a_q    (f_out[7]),
-      .s_wide_b_i    (f_out[8]),
-      .s_wide_b_q    (f_out[9]),
+      .s_sq          (1'b0),
+      .s_rssi        ({`MTK_RSSI_W{1'b0}}),
       .s_est_valid   (1'b0),
       .s_est_freq    ({`MTK_EST_W{1'b0}}),
+      .s_est_theta   ({`MTK_EST_THETA_W{1'b0}}),
       .s_est_busy    (1'b0),
       .s_est_settle  (1'b0),
       .fll_rd_en     (fll_rd_en),

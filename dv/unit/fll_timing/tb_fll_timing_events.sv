@@ -28,7 +28,9 @@ module tb_fll_timing_events #(
   reg                    s_valid = 1'b0;
   reg  [ `MTK_TAG_W-1:0] s_tag = '0;
   reg  [`MTK_SIDE_W-1:0] s_side = '0;
-  reg  [`MTK_FILT_W-1:0] s_in           [10];
+  reg  [`MTK_FILT_W-1:0] s_in           [6];
+  reg                    s_sq = 1'b0;
+  reg  [`MTK_RSSI_W-1:0] s_rssi = '0;
   wire                   m_valid;
   wire [ `MTK_TAG_W-1:0] m_tag;
   wire [`MTK_SIDE_W-1:0] m_side;
@@ -50,12 +52,11 @@ module tb_fll_timing_events #(
       .s_narrow_a_q  (s_in[3]),
       .s_narrow_b_i  (s_in[4]),
       .s_narrow_b_q  (s_in[5]),
-      .s_wide_a_i    (s_in[6]),
-      .s_wide_a_q    (s_in[7]),
-      .s_wide_b_i    (s_in[8]),
-      .s_wide_b_q    (s_in[9]),
+      .s_sq          (s_sq),
+      .s_rssi        (s_rssi),
       .s_est_valid   (1'b0),
       .s_est_freq    ({`MTK_EST_W{1'b0}}),
+      .s_est_theta   ({`MTK_EST_THETA_W{1'b0}}),
       .s_est_busy    (1'b0),
       .s_est_settle  (1'b0),
       .fll_rd_en     (1'b0),
@@ -153,7 +154,7 @@ module tb_fll_timing_events #(
       started[ch] = 1'b0;
       track[ch]   = 1'b0;
     end
-    for (k = 0; k < 10; k = k + 1) s_in[k] = '0;
+    for (k = 0; k < 6; k = k + 1) s_in[k] = '0;
 
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -185,12 +186,19 @@ module tb_fll_timing_events #(
 
       s_tag  <= tag;
       s_side <= $urandom;
-      for (k = 0; k < 10; k = k + 1) s_in[k] <= level();
+      for (k = 0; k < 6; k = k + 1) s_in[k] <= level();
+      s_sq <= $urandom;
+      s_rssi <= $urandom;
       s_valid <= 1'b1;
       @(posedge clk);
       entry.due = cycle + LATENCY;
       entry.tag = s_tag;
+      // SQ and RSSI come from the burst detector, SETTLE is low without
+      // the carrier estimator
       entry.side = s_side;
+      entry.side[`MTK_SIDE_SQ] = s_sq;
+      entry.side[`MTK_SIDE_RSSI] = s_rssi;
+      entry.side[`MTK_SIDE_SETTLE] = 1'b0;
       entry.restart = s_tag[`MTK_TAG_CLR] || s_tag[`MTK_TAG_REACQ];
       pending.push_back(entry);
       if (entry.restart) restarts_in = restarts_in + 1;

@@ -15,9 +15,8 @@ module tb_fll_timing_fll #(
   localparam FLL_W = `MTK_FLL_ERR_W;
 
   // Shifts of 4 Im(A conj(B)): FLL_SCALE, gain and decimation
-  localparam SCALE_NARROW = 13;
-  localparam SCALE_WIDE = 12;
-  localparam GAIN_ACQ = 0;
+  localparam SCALE = 13;
+  localparam GAIN_ACQ = 3;
   localparam GAIN_TRACK = 3;
 
   integer seed;
@@ -35,29 +34,26 @@ module tb_fll_timing_fll #(
   reg     rst_n = 1'b0;
   always #5 clk = ~clk;
 
-  reg                    s_valid = 1'b0;
-  reg  [ `MTK_TAG_W-1:0] s_tag = '0;
-  reg  [`MTK_SIDE_W-1:0] s_side = '0;
-  reg  [`MTK_FILT_W-1:0] s_a_i = '0;
-  reg  [`MTK_FILT_W-1:0] s_a_q = '0;
-  reg  [`MTK_FILT_W-1:0] s_b_i = '0;
-  reg  [`MTK_FILT_W-1:0] s_b_q = '0;
-  reg                    s_est_valid = 1'b0;
-  reg  [ `MTK_EST_W-1:0] s_est_freq = '0;
-  reg                    s_est_busy = 1'b0;
-  reg                    fll_rd_en = 1'b0;
-  reg  [  `MTK_CH_W-1:0] fll_rd_channel = '0;
-  wire [`MTK_FLLH_W-1:0] fll_rd_data;
-  wire                   m_valid;
-  wire [ `MTK_TAG_W-1:0] m_tag;
-  wire [`MTK_SIDE_W-1:0] m_side;
-  wire [ `MTK_SYM_W-1:0] m_i;
-  wire [ `MTK_SYM_W-1:0] m_q;
-
-  // The pair under test drives both pairs, so a wrong selection shows up
-  // only through the shift, and the other pair is driven with a copy that
-  // is swapped to make that visible too.
-  reg                    drive_narrow;
+  reg                         s_valid = 1'b0;
+  reg  [      `MTK_TAG_W-1:0] s_tag = '0;
+  reg  [     `MTK_SIDE_W-1:0] s_side = '0;
+  reg  [     `MTK_FILT_W-1:0] s_a_i = '0;
+  reg  [     `MTK_FILT_W-1:0] s_a_q = '0;
+  reg  [     `MTK_FILT_W-1:0] s_b_i = '0;
+  reg  [     `MTK_FILT_W-1:0] s_b_q = '0;
+  reg                         s_est_valid = 1'b0;
+  reg  [      `MTK_EST_W-1:0] s_est_freq = '0;
+  reg  [`MTK_EST_THETA_W-1:0] s_est_theta = '0;
+  reg                         s_est_busy = 1'b0;
+  reg                         s_est_settle = 1'b0;
+  reg                         fll_rd_en = 1'b0;
+  reg  [       `MTK_CH_W-1:0] fll_rd_channel = '0;
+  wire [     `MTK_FLLH_W-1:0] fll_rd_data;
+  wire                        m_valid;
+  wire [      `MTK_TAG_W-1:0] m_tag;
+  wire [     `MTK_SIDE_W-1:0] m_side;
+  wire [      `MTK_SYM_W-1:0] m_i;
+  wire [      `MTK_SYM_W-1:0] m_q;
 
   mtk_fll_timing #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -69,18 +65,17 @@ module tb_fll_timing_fll #(
       .s_side        (s_side),
       .s_mf_i        (s_a_i),
       .s_mf_q        (s_a_q),
-      .s_narrow_a_i  (drive_narrow ? s_a_i : s_b_i),
-      .s_narrow_a_q  (drive_narrow ? s_a_q : s_b_q),
-      .s_narrow_b_i  (drive_narrow ? s_b_i : s_a_i),
-      .s_narrow_b_q  (drive_narrow ? s_b_q : s_a_q),
-      .s_wide_a_i    (drive_narrow ? s_b_i : s_a_i),
-      .s_wide_a_q    (drive_narrow ? s_b_q : s_a_q),
-      .s_wide_b_i    (drive_narrow ? s_a_i : s_b_i),
-      .s_wide_b_q    (drive_narrow ? s_a_q : s_b_q),
+      .s_narrow_a_i  (s_a_i),
+      .s_narrow_a_q  (s_a_q),
+      .s_narrow_b_i  (s_b_i),
+      .s_narrow_b_q  (s_b_q),
+      .s_sq          (1'b0),
+      .s_rssi        ({`MTK_RSSI_W{1'b0}}),
       .s_est_valid   (s_est_valid),
       .s_est_freq    (s_est_freq),
+      .s_est_theta   (s_est_theta),
       .s_est_busy    (s_est_busy),
-      .s_est_settle  (1'b0),
+      .s_est_settle  (s_est_settle),
       .fll_rd_en     (fll_rd_en),
       .fll_rd_channel(fll_rd_channel),
       .fll_rd_data   (fll_rd_data),
@@ -95,7 +90,7 @@ module tb_fll_timing_fll #(
   // Vectors
   // ==========================================================================
   reg     [63:0] vectors    [CASES*SAMPLES];
-  integer        case_narrow[        CASES];
+  integer        case_rate  [        CASES];
   integer        case_offset[        CASES];
   real           case_mean  [        CASES];
 
@@ -114,6 +109,7 @@ module tb_fll_timing_fll #(
   reg     [`MTK_FLLH_W-1:0] shadow      [NUM_CHANNELS];
   reg                       shadow_valid[NUM_CHANNELS];
   integer                   busy_until  [NUM_CHANNELS];
+  integer                   settle_left [NUM_CHANNELS];
   integer                   sidx        [NUM_CHANNELS];
   reg     [ `MTK_GEN_W-1:0] gen         [NUM_CHANNELS];
 
@@ -182,6 +178,8 @@ module tb_fll_timing_fll #(
     integer                   other;
     integer                   est_draw;
     reg                       est_here;
+    reg                       est_valid;
+    reg                       est_settle;
     reg     [ `MTK_EST_W-1:0] est_freq;
     reg     [ `MTK_TAG_W-1:0] tag;
     reg     [      FLL_W-1:0] value;
@@ -201,7 +199,7 @@ module tb_fll_timing_fll #(
     file = $fopen("dv/tests/cases/fll_timing/fll_expected.txt", "r");
     if (file == 0) $fatal(1, "FLL expectations not read");
     for (c = 0; c < CASES; c = c + 1) begin
-      if ($fscanf(file, "%d %d %f", case_narrow[c], case_offset[c], case_mean[c]) != 3)
+      if ($fscanf(file, "%d %d %f", case_rate[c], case_offset[c], case_mean[c]) != 3)
         $fatal(1, "FLL expectations short");
     end
     $fclose(file);
@@ -210,6 +208,7 @@ module tb_fll_timing_fll #(
       shadow_valid[ch] = 1'b0;
       force_clear[ch] = 1'b0;
       busy_until[ch] = 0;
+      settle_left[ch] = 0;
       sidx[ch] = 0;
       gen[ch] = ch;
     end
@@ -224,10 +223,9 @@ module tb_fll_timing_fll #(
       for (c = 0; c < CASES; c = c + 1) begin
         ch = c % NUM_CHANNELS;
         track = pass;
-        rate = case_narrow[c] ? `MTK_RATE_9K6 : ((c % 2) ? `MTK_RATE_4K8 : `MTK_RATE_2K4);
-        shift = (case_narrow[c] || track ? SCALE_NARROW : SCALE_WIDE) +
-            (track ? GAIN_TRACK : GAIN_ACQ) + (rate == `MTK_RATE_4K8 ? 1 : rate == `MTK_RATE_2K4 ? 2 : 0);
-        drive_narrow = case_narrow[c] || track;
+        rate = case_rate[c];
+        shift = SCALE + (track ? GAIN_TRACK : GAIN_ACQ) +
+            (rate == `MTK_RATE_4K8 ? 1 : rate == `MTK_RATE_2K4 ? 2 : 0);
         dut_sum = 0.0;
         gen[ch] = gen[ch] + 1;
         sidx[ch] = 0;
@@ -254,21 +252,31 @@ module tb_fll_timing_fll #(
           busy_until[ch] = cycle + 13;
 
           // Estimates and busy samples of the carrier estimator, with a
-          // quarter of the estimates beyond the 18-bit entry
-          est_draw = $urandom % 100;
-          est_freq = '0;
-          if (est_draw < est_pct / 2) begin
+          // quarter of the estimates beyond the 18-bit entry. SETTLE
+          // follows every estimate.
+          if (tag[`MTK_TAG_CLR]) settle_left[ch] = 0;
+          est_draw   = track ? 100 : $urandom % 100;
+          est_valid  = (settle_left[ch] == 0) && (est_draw < est_pct / 8) && !tag[`MTK_TAG_CLR];
+          est_settle = (settle_left[ch] > 0);
+          est_here   = est_valid || est_settle || (est_draw < est_pct);
+          est_freq   = '0;
+          if (est_valid) begin
             est_freq = ($urandom % 4 == 0) ? $urandom :
                 $signed($urandom % (1 << FLL_W)) - (1 << (FLL_W - 1));
+            settle_left[ch] = (rate == `MTK_RATE_4K8) ? `MTK_EST_SETTLE_4K8 :
+                (rate == `MTK_RATE_2K4) ? `MTK_EST_SETTLE_2K4 : `MTK_EST_SETTLE_9K6;
+          end else if (est_settle) begin
+            settle_left[ch] = settle_left[ch] - 1;
           end
-          s_est_valid <= (est_draw < est_pct / 2);
-          s_est_busy  <= (est_draw >= est_pct / 2) && (est_draw < est_pct);
-          s_est_freq  <= est_freq;
-          est_here = (est_draw < est_pct);
+          s_est_valid  <= est_valid;
+          s_est_busy   <= est_here && !est_valid;
+          s_est_settle <= est_settle;
+          s_est_freq   <= est_freq;
+          s_est_theta  <= $urandom;
 
           // Expected row
           value = correction(vectors[c*SAMPLES+n], shift);
-          if (est_draw < est_pct / 2) value = estimate_entry(est_freq);
+          if (est_valid) value = estimate_entry(est_freq);
           else if (est_here) value = '0;
           old_row = shadow[ch];
           if (tag[`MTK_TAG_CLR]) old_row = '0;
@@ -286,6 +294,7 @@ module tb_fll_timing_fll #(
           s_valid <= 1'b0;
           s_est_valid <= 1'b0;
           s_est_busy <= 1'b0;
+          s_est_settle <= 1'b0;
           s_est_freq <= '0;
           collide_at = 7 + $urandom % 3;
 
@@ -341,37 +350,33 @@ module tb_fll_timing_fll #(
     repeat (4) @(posedge clk);
 
     // Sign and rough linearity against the carrier offset, on runs without
-    // estimates, which leave too few corrections per case
+    // estimates, which leave too few corrections per case. The slope is
+    // taken times D, because the gain falls with the decimation.
     for (pass = 0; pass < (est_pct == 0 ? 2 : 0); pass = pass + 1) begin
-      for (k = 0; k < 2; k = k + 1) begin
-        ratio_avg = 0.0;
-        n = 0;
-        for (c = 0; c < CASES; c = c + 1) begin
-          if (case_narrow[c] == k && case_offset[c] != 0) begin
-            ratio_avg = ratio_avg + sum[pass*CASES+c] / SAMPLES / case_offset[c];
-            n = n + 1;
-          end
+      ratio_avg = 0.0;
+      n = 0;
+      for (c = 0; c < CASES; c = c + 1) begin
+        if (case_offset[c] != 0) begin
+          ratio_avg = ratio_avg + sum[pass*CASES+c] / SAMPLES * (1 << case_rate[c]) / case_offset[c];
+          n = n + 1;
         end
-        ratio_avg = ratio_avg / n;
-        for (c = 0; c < CASES; c = c + 1) begin
-          if (case_narrow[c] != k) continue;
-          mean = sum[pass*CASES+c] / SAMPLES;
-          $display("pass %0d %s offset %0d/1000 symbol rate: mean correction %0.2f", pass,
-                   k ? "narrow" : "wide  ", case_offset[c], mean);
-          if (case_offset[c] == 0) continue;
-          if ((mean > 0.0) != (case_offset[c] > 0) || mean == 0.0) begin
-            errors = errors + 1;
-            $error("seed %0d pass %0d case %0d: correction %0.2f has the wrong sign", seed, pass,
-                   c, mean);
-          end
-          // In tracking the narrow pair sees the wide offsets beyond its
-          // linear range, so only the sign is checked there
-          ratio = mean / case_offset[c];
-          if ((pass == 0 || k == 1) && (ratio > 2.0 * ratio_avg || ratio < 0.5 * ratio_avg)) begin
-            errors = errors + 1;
-            $error("seed %0d pass %0d case %0d: slope %0.3f, mean slope %0.3f", seed, pass, c,
-                   ratio, ratio_avg);
-          end
+      end
+      ratio_avg = ratio_avg / n;
+      for (c = 0; c < CASES; c = c + 1) begin
+        mean = sum[pass*CASES+c] / SAMPLES;
+        $display("pass %0d rate %0d offset %0d/1000 symbol rate: mean correction %0.2f", pass,
+                 case_rate[c], case_offset[c], mean);
+        if (case_offset[c] == 0) continue;
+        if ((mean > 0.0) != (case_offset[c] > 0) || mean == 0.0) begin
+          errors = errors + 1;
+          $error("seed %0d pass %0d case %0d: correction %0.2f has the wrong sign", seed, pass, c,
+                 mean);
+        end
+        ratio = mean * (1 << case_rate[c]) / case_offset[c];
+        if (ratio > 2.0 * ratio_avg || ratio < 0.5 * ratio_avg) begin
+          errors = errors + 1;
+          $error("seed %0d pass %0d case %0d: slope %0.3f, mean slope %0.3f", seed, pass, c, ratio,
+                 ratio_avg);
         end
       end
     end

@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_fll_timing_pullin.sv : FLL pull-in through derotator and filters
+// tb_fll_timing_pullin.sv : carrier estimate and FLL through the derotator
 // ============================================================================
 `include "mtk_defs.vh"
 
@@ -15,15 +15,20 @@ module tb_fll_timing_pullin #(
   localparam SPS = 4;
   localparam PREAMBLE = 32;
 
-  // Stated bounds: the word has the sign of the offset after SIGN_SYMS. On
-  // a clean input it stays within END_BOUND of the offset from the end of
-  // the preamble on and within FINAL_BOUND over the last FINAL_SYMS symbols.
-  // With noise its rms error from the end of the preamble on is at most
-  // NOISY_RMS_BOUND header units.
-  localparam SIGN_SYMS = 8;
-  localparam real END_BOUND = 0.25;
-  localparam real FINAL_BOUND = 0.0625;
+  // The estimator is busy up to sample EST_AT, which carries the estimate,
+  // and SETTLE covers the EST_SETTLE samples after it. The word holds zero
+  // until the estimate arrives three samples later and then holds the
+  // estimate exactly through SETTLE. The FLL then removes about 1/840 of the
+  // residual per sample on random data, so on a clean input the mean
+  // residual over the last FINAL_SYMS symbols is between FINAL_LOW and
+  // FINAL_HIGH of the residual left by the estimate. With noise the rms
+  // error from the end of SETTLE on is at most NOISY_RMS_BOUND header units.
+  localparam EST_AT = 40;
+  localparam EST_SETTLE = `MTK_EST_SETTLE_9K6;
+  localparam HISTORY_DELAY = 3;
   localparam FINAL_SYMS = 40;
+  localparam real FINAL_LOW = -0.1;
+  localparam real FINAL_HIGH = 0.6;
   localparam real NOISY_RMS_BOUND = 600.0;
 
   string  path;
@@ -32,6 +37,7 @@ module tb_fll_timing_pullin #(
   integer active;
   integer beats;
   integer target       [          MAX_ACTIVE];
+  integer estimate     [          MAX_ACTIVE];
   integer beat_ch      [MAX_ACTIVE*MAX_BEATS];
   integer beat_i       [MAX_ACTIVE*MAX_BEATS];
   integer beat_q       [MAX_ACTIVE*MAX_BEATS];
@@ -65,7 +71,7 @@ module tb_fll_timing_pullin #(
   wire                   f_valid;
   wire [ `MTK_TAG_W-1:0] f_tag;
   wire [`MTK_SIDE_W-1:0] f_side;
-  wire [`MTK_FILT_W-1:0] f_out          [10];
+  wire [`MTK_FILT_W-1:0] f_out          [6];
   wire                   m_valid;
   wire [ `MTK_TAG_W-1:0] m_tag;
   wire [`MTK_SIDE_W-1:0] m_side;
@@ -127,12 +133,16 @@ module tb_fll_timing_pullin #(
       .m_narrow_a_i(f_out[2]),
       .m_narrow_a_q(f_out[3]),
       .m_narrow_b_i(f_out[4]),
-      .m_narrow_b_q(f_out[5]),
-      .m_wide_a_i  (f_out[6]),
-      .m_wide_a_q  (f_out[7]),
-      .m_wide_b_i  (f_out[8]),
-      .m_wide_b_q  (f_out[9])
+      .m_narrow_b_q(f_out[5])
   );
+
+  // Carrier estimator outputs of each filter output's sample
+  wire [`MTK_SIDX_W-1:0] f_sidx = f_tag[`MTK_TAG_SIDX];
+  wire [`MTK_CH_W-1:0] f_channel = f_tag[`MTK_TAG_CH];
+  wire est_valid = (f_sidx == EST_AT);
+  wire est_busy = (f_sidx < EST_AT) || (f_sidx > EST_AT && f_sidx <= EST_AT + EST_SETTLE);
+  wire est_settle = (f_sidx > EST_AT && f_sidx <= EST_AT + EST_SETTLE);
+  wire [`MTK_EST_W-1:0] est_freq = est_valid ? estimate[f_channel] : '0;
 
   mtk_fll_timing #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -148,14 +158,13 @@ module tb_fll_timing_pullin #(
       .s_narrow_a_q  (f_out[3]),
       .s_narrow_b_i  (f_out[4]),
       .s_narrow_b_q  (f_out[5]),
-      .s_wide_a_i    (f_out[6]),
-      .s_wide_a_q    (f_out[7]),
-      .s_wide_b_i    (f_out[8]),
-      .s_wide_b_q    (f_out[9]),
-      .s_est_valid   (1'b0),
-      .s_est_freq    ({`MTK_EST_W{1'b0}}),
-      .s_est_busy    (1'b0),
-      .s_est_settle  (1'b0),
+      .s_sq          (1'b0),
+      .s_rssi        ({`MTK_RSSI_W{1'b0}}),
+      .s_est_valid   (est_valid),
+      .s_est_freq    (est_freq),
+      .s_est_theta   ({`MTK_EST_THETA_W{1'b0}}),
+      .s_est_busy    (est_busy),
+      .s_est_settle  (est_settle),
       .fll_rd_en     (fll_rd_en),
       .fll_rd_channel(fll_rd_channel),
       .fll_rd_data   (fll_rd_data),
@@ -188,10 +197,6 @@ module tb_fll_timing_pullin #(
     end
   end
 
-  function automatic integer abs_int(input integer value);
-    return (value < 0) ? -value : value;
-  endfunction
-
   // ==========================================================================
   // Sequence and checks
   // ==========================================================================
@@ -203,7 +208,10 @@ module tb_fll_timing_pullin #(
     integer                  last;
     integer                  error;
     integer                  worst;
+    integer                  expected;
+    integer                  residual;
     real                     sum;
+    real                     final_mean;
     reg     [`MTK_TAG_W-1:0] tag;
 
     seed = $urandom;
@@ -214,7 +222,7 @@ module tb_fll_timing_pullin #(
     if ($fscanf(file, "%d", active) != 1 || active > MAX_ACTIVE || active > NUM_CHANNELS)
       $fatal(1, "bad channel count");
     for (ch = 0; ch < active; ch = ch + 1) begin
-      if ($fscanf(file, "%d", target[ch]) != 1) $fatal(1, "bad offset line");
+      if ($fscanf(file, "%d %d", target[ch], estimate[ch]) != 2) $fatal(1, "bad offset line");
       for (n = 0; n < MAX_BEATS; n = n + 1) freq_seen[ch][n] = 0;
     end
     beats = 0;
@@ -260,39 +268,36 @@ module tb_fll_timing_pullin #(
           freq_seen[ch][SPS*32], freq_seen[ch][SPS*48], freq_seen[ch][SPS*64],
           freq_seen[ch][last-1]);
 
-      // Sign of the first corrections, on the preamble alone
-      if ((freq_seen[ch][SPS*SIGN_SYMS] > 0) != (target[ch] > 0) || freq_seen[ch][SPS*SIGN_SYMS] == 0) begin
-        errors = errors + 1;
-        $error("seed %0d ch %0d: word %0d at symbol %0d for offset %0d", seed, ch,
-               freq_seen[ch][SPS*SIGN_SYMS], SIGN_SYMS, target[ch]);
+      // Zero while the estimator is busy, then the estimate through SETTLE
+      for (n = 0; n <= EST_AT + HISTORY_DELAY + EST_SETTLE; n = n + 1) begin
+        expected = (n < EST_AT + HISTORY_DELAY) ? 0 : (estimate[ch] >>> 4);
+        if (freq_seen[ch][n] != expected) begin
+          errors = errors + 1;
+          $error("seed %0d ch %0d: word %0d at sample %0d, expected %0d", seed, ch,
+                 freq_seen[ch][n], n, expected);
+          break;
+        end
       end
 
-      // Within a quarter of the offset from the end of the preamble on
+      // Residual left by the estimate, then tracked by the FLL
+      residual = (estimate[ch] >>> 4) - target[ch];
       worst = 0;
-      sum   = 0.0;
-      for (n = SPS * PREAMBLE; n < last; n = n + 1) begin
+      sum = 0.0;
+      for (n = EST_AT + HISTORY_DELAY + EST_SETTLE; n < last; n = n + 1) begin
         error = freq_seen[ch][n] - target[ch];
         sum   = sum + error * error;
-        if (error < 0) error = -error;
-        if (error > worst) worst = error;
       end
-      sum = $sqrt(sum / (last - SPS * PREAMBLE));
-      $display("ch %0d: from symbol %0d, rms error %0.1f, worst %0d", ch, PREAMBLE, sum, worst);
-      if (noisy ? sum > NOISY_RMS_BOUND : worst > END_BOUND * abs_int(target[ch])) begin
+      sum = $sqrt(sum / (last - EST_AT - HISTORY_DELAY - EST_SETTLE));
+      final_mean = 0.0;
+      for (n = last - SPS * FINAL_SYMS; n < last; n = n + 1)
+      final_mean = final_mean + (freq_seen[ch][n] - target[ch]);
+      final_mean = final_mean / (SPS * FINAL_SYMS);
+      $display("ch %0d: residual %0d after the estimate, %0.1f at the end, rms %0.1f", ch,
+               residual, final_mean, sum);
+      if (noisy ? sum > NOISY_RMS_BOUND : (final_mean / residual > FINAL_HIGH ||
+                                           final_mean / residual < FINAL_LOW)) begin
         errors = errors + 1;
-        $error("seed %0d ch %0d: word off the offset %0d after the preamble", seed, ch, target[ch]);
-      end
-
-      // Settled at the end of a clean input
-      worst = 0;
-      for (n = last - SPS * FINAL_SYMS; n < last; n = n + 1) begin
-        error = abs_int(freq_seen[ch][n] - target[ch]);
-        if (error > worst) worst = error;
-      end
-      if (!noisy && worst > FINAL_BOUND * abs_int(target[ch])) begin
-        errors = errors + 1;
-        $error("seed %0d ch %0d: word %0d off the offset %0d over the last %0d symbols", seed, ch,
-               worst, target[ch], FINAL_SYMS);
+        $error("seed %0d ch %0d: residual %0.1f at the end of %0d", seed, ch, final_mean, residual);
       end
     end
     if (errors != 0) $fatal(1, "tb_fll_timing_pullin: %0d errors", errors);
