@@ -104,7 +104,7 @@ TRACK      [65]      Channel in tracking mode, after the events of this beat
 REACQ      [66]      A reacquire event applies at this beat
 CFGPEND    [67]      A written ENABLE or RATE waits to take effect
 DSTROBE    [68]      Last beat of a 4-sps sample (DPHASE = D - 1)
-SQ_LEVEL   [76:69]   ``CFG.SQ_LEVEL`` of the channel, used by the AGC
+SQ_LEVEL   [76:69]   ``CFG.SQ_LEVEL``, used by the burst detector
 SYNC_ERR   [80:77]   ``CFG.SYNC_ERR``, used by the frame synchronizer
 DOT_RUN    [84:81]   ``CFG.DOT_RUN``, used by the frame synchronizer
 CRC_DROP   [85]      ``CFG.CRC_DROP``, handed to the output on the END record

@@ -155,17 +155,19 @@ so that B / 64 is the mean of p with a time constant of 64 samples
 (16 symbols). The RSSI of the sample is computed from B', referred to the
 input through the gain of the code G, in units of 1/256 dB:
 
-    RSSI = round((771 e + T(k) - L(j) + 1541 (floor(E / 2) + 2) - 20806) / 256),
+    RSSI = round((771 e + T(k) - L(j) + 1541 (floor(E / 2) + 2) - 19265) / 256),
 
-where e is the position of the leading one of B', k the 4 bits below it,
-T(k) = round(2560 log10(1 + (k + 0.5) / 16)), E = floor(G / 8) and
-j = G mod 8. L = round(5120 log10(M)) for the mantissa M of section 3.3
-that E mod 2 and j select. The result is saturated to -128 to 127, and
-B' = 0 reads -128. The term 1541 (floor(E / 2) + 2) - L is the gain of the
-AGC in 1/256 dB with the sign reversed, and the constant takes the 6
-fraction bits of B, the CIC gain of 1/4 and the full scale of section 3.4
-into account. The error before rounding is within 0.3 dB. The table L is
-listed below.
+where e is the position of the leading one of B', k the 4 bits below it
+(zeros below bit 0), T(k) = round(2560 log10(1 + (k + 0.5) / 16)),
+E = floor(G / 8) and j = G mod 8. L = round(5120 log10(M)) for the mantissa M of section 3.3
+that E mod 2 and j select. The outer round() takes a half up. The result is
+saturated to -128 to 127, and B' = 0 reads -128. The term
+1541 (floor(E / 2) + 2) - L is the gain of the AGC in 1/256 dB with the sign
+reversed. The constant 19265 is round(2560 log10(4 x 2 x 2047^2)), which
+takes the 6 fraction bits of B, the CIC gain of 1/4 in amplitude (1/16 in
+power) and the full scale into account. Full scale (0 dBFS) is the power
+of an input at I = Q = 2047. The error before rounding is within 0.3 dB. The
+table L is listed below.
 
 ========  =====  =====  =====  =====  =====  =====  =====  =====
 E mod 2   j = 0  j = 1  j = 2  j = 3  j = 4  j = 5  j = 6  j = 7
@@ -185,13 +187,30 @@ SQ_LEVEL set 3 dB above the RSSI of the noise alone, the squelch opens within
 about 10 symbols of the preamble and stays shut on the noise (section 10.3).
 
 The unit reads its row (B and the squelch state, 26 bits, bank burst) at
-``s_valid``, squares on two 10 x 10-bit multipliers in the next clock, and
-writes the row back at most 5 clocks after ``s_valid``. The leading one, the
-two tables and the sum take two more clocks, and ``m_sq`` and ``m_rssi``
-leave 18 clocks after ``s_valid`` together with the filter outputs of the
-same tag. The FLL and timing unit writes them into the SQ and RSSI fields of
-the side band it hands on, so the PLL and the frame synchronizer see them
-as before. Upstream of the filter array the SQ field is zero.
+``s_valid``. Two 10 x 10-bit multipliers take the sample at ``s_valid`` and
+give its squares two clocks later. B' takes two more clocks, the leading one
+of B' and the 4 bits below it one, the sum of the tables one and the
+saturation and squelch decision one, so the row is written back 7 clocks
+after ``s_valid``. ``m_sq`` and ``m_rssi`` leave 18 clocks after
+``s_valid`` together with the filter outputs of the same tag and hold until
+the next result. The FLL and timing unit writes them into the SQ and RSSI
+fields of the side band it hands on, so the PLL and the frame synchronizer
+see them as before. Upstream of the filter array the SQ field is zero. The
+ports of the unit are listed below.
+
+============  ======  ====================================================
+Port          Width   Meaning
+============  ======  ====================================================
+``s_valid``   1       Sample strobe, once per 4-sps sample
+``s_tag``     86      Slot tag (CH, CLR and SQ_LEVEL used)
+``s_side``    27      Side band of the decimator (the code G in the RSSI
+                      field used)
+``s_i``       10      Decimator output, I
+``s_q``       10      Decimator output, Q
+``m_valid``   1       Result of the sample, 18 clocks after ``s_valid``
+``m_sq``      1       Squelch state after the sample
+``m_rssi``    8       RSSI of the sample, signed, dBFS
+============  ======  ====================================================
 
 3.5 Word lengths
 ----------------

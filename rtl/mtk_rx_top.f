@@ -6,6 +6,7 @@ rtl/mtk_mult.v
 rtl/mtk_input_sched.v
 rtl/mtk_ctx_engine.v
 rtl/mtk_agc.v
+rtl/mtk_burst_det.v
 rtl/mtk_sine_table.v
 rtl/mtk_derotator.v
 rtl/mtk_decimator.v

@@ -321,6 +321,31 @@ module mtk_rx_top #(
   );
 
   // ==========================================================================
+  // Burst detector
+  // ==========================================================================
+  // The filter array's m_valid strobes the same samples as burst_valid
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                             burst_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                             burst_sq;
+  wire [`MTK_RSSI_W-1:0]           burst_rssi;
+
+  mtk_burst_det #(
+      .NUM_CHANNELS(N)
+  ) u_burst_det (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .s_valid (dec_valid),
+      .s_tag   (dec_tag),
+      .s_side  (dec_side),
+      .s_i     (dec_i),
+      .s_q     (dec_q),
+      .m_valid (burst_valid),
+      .m_sq    (burst_sq),
+      .m_rssi  (burst_rssi)
+  );
+
+  // ==========================================================================
   // FLL, timing recovery and Farrow interpolator
   // ==========================================================================
   wire                             sym_valid;

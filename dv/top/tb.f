@@ -10,6 +10,7 @@ dv/tb/mtk_tb_pkg.sv
 dv/tb/mtk_frame_cover.sv
 dv/tb/tb_top.sv
 dv/checkers/mtk_agc_checker.sv
+dv/checkers/mtk_burst_det_checker.sv
 dv/checkers/mtk_ctx_bank_checker.sv
 dv/checkers/mtk_ctx_engine_checker.sv
 dv/checkers/mtk_dd_pll_checker.sv

@@ -1,0 +1,552 @@
+// ============================================================================
+// tb_burst_det.sv : testbench of the burst detector
+// ============================================================================
+`timescale 1ns / 1ps
+`include "mtk_defs.vh"
+`include "slot_source.svh"
+
+module tb_burst_det #(
+    parameter NUM_CHANNELS = 8
+);
+
+  localparam SLOT = `MTK_SLOT_CYCLES;
+  localparam LATENCY = 18;
+  localparam WATCHDOG_CYCLES = 20000000;
+  localparam real FULL_SCALE = 2047.0;
+  localparam real PI = 3.141592653589793;
+  localparam real AGC_TARGET = 256.0;
+  localparam real CIC_GAIN = 0.25;
+  localparam int RSSI_OFFSET = 19265;
+  localparam int LINE_MAX = 511;
+
+  // ==========================================================================
+  // Clock and device
+  // ==========================================================================
+  reg clk = 1'b0;
+  always #5 clk = ~clk;
+
+  reg                    rst_n;
+  reg                    s_valid;
+  reg  [ `MTK_TAG_W-1:0] s_tag;
+  reg  [`MTK_SIDE_W-1:0] s_side;
+  reg  [`MTK_LINE_W-1:0] s_i;
+  reg  [`MTK_LINE_W-1:0] s_q;
+  wire                   m_valid;
+  wire                   m_sq;
+  wire [`MTK_RSSI_W-1:0] m_rssi;
+
+  mtk_burst_det #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) dut (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(s_valid),
+      .s_tag  (s_tag),
+      .s_side (s_side),
+      .s_i    (s_i),
+      .s_q    (s_q),
+      .m_valid(m_valid),
+      .m_sq   (m_sq),
+      .m_rssi (m_rssi)
+  );
+
+  // ==========================================================================
+  // Settings and counters
+  // ==========================================================================
+  int unsigned seed;
+  int channels;
+  int run_length;
+  int clear_pct;
+  int reset_pmil;
+  int samples;
+  int errors = 0;
+  int checked = 0;
+  int resets = 0;
+  int opens = 0;
+  int closes = 0;
+  int zero_averages = 0;
+  int repeats = 0;
+  int open_clears = 0;
+  longint cycle = 0;
+
+  function automatic void fail(int ch, string what);
+    errors++;
+    if (errors <= 40) begin
+      $error("seed %0d channel %0d cycle %0d: %s", seed, ch, cycle, what);
+    end
+  endfunction
+
+  // ==========================================================================
+  // Model tables from the formulas of the algorithm
+  // ==========================================================================
+  int gain_mant[2][8];
+  int gain_log[2][8];
+  int mant_log[16];
+
+  function automatic int round_real(real value);
+    return $rtoi($floor(value + 0.5));
+  endfunction
+
+  function automatic void model_tables();
+    real centre;
+    for (int bin = 0; bin < 8; bin++) begin
+      centre = 1.0 + ($itor(bin) + 0.5) / 8.0;
+      gain_mant[0][bin] = round_real(4.0 * AGC_TARGET * $sqrt(2.0) / $sqrt(centre));
+      gain_mant[1][bin] = round_real(4.0 * AGC_TARGET * $sqrt(2.0) / $sqrt(2.0 * centre));
+      for (int odd = 0; odd < 2; odd++) begin
+        gain_log[odd][bin] = round_real(5120.0 * $log10($itor(gain_mant[odd][bin])));
+      end
+    end
+    for (int k = 0; k < 16; k++) begin
+      mant_log[k] = round_real(2560.0 * $log10(1.0 + ($itor(k) + 0.5) / 16.0));
+    end
+  endfunction
+
+  // Gain of the AGC for a code G
+  function automatic real code_gain(int code);
+    int exponent;
+    exponent = code >> 3;
+    return $itor(gain_mant[exponent%2][code%8]) / $pow(2.0, $itor(exponent / 2 + 2));
+  endfunction
+
+  // Code G of the AGC for a power estimate P with 8 fraction bits
+  function automatic int power_code(longint power);
+    int e;
+    e = 0;
+    for (int b = 0; b < 40; b++) if (power[b]) e = b;
+    if (e < 8) return 0;
+    if (e > 31) e = 31;
+    return 8 * (e - 8) + int'((power >> (e - 3)) & 7);
+  endfunction
+
+  // ==========================================================================
+  // Exact model of the average, RSSI and squelch
+  // ==========================================================================
+  longint model_avg[NUM_CHANNELS];
+  bit     model_sq [NUM_CHANNELS];
+
+  // Model results of the last sample sent
+  int     last_rssi;
+  bit     last_sq;
+  real    exact_db;
+
+  function automatic int model_rssi(longint average, int code);
+    int e;
+    int k;
+    int exponent;
+    int sum;
+    if (average == 0) return -128;
+    e = 0;
+    for (int b = 0; b < 25; b++) if (average[b]) e = b;
+    k = int'(((average << 4) >> e) & 15);
+    exponent = code >> 3;
+    sum = 771 * e + mant_log[k] - gain_log[exponent%2][code%8] + 1541 * (exponent / 2 + 2)
+          - RSSI_OFFSET;
+    sum = int'($floor(($itor(sum) + 128.0) / 256.0));
+    if (sum > 127) sum = 127;
+    if (sum < -128) sum = -128;
+    return sum;
+  endfunction
+
+  typedef struct {
+    int     ch;
+    longint cycle;
+    int     rssi;
+    bit     sq;
+  } expect_t;
+
+  expect_t expected[$];
+
+  function automatic void model_sample(int ch, bit [`MTK_TAG_W-1:0] tag, int code, int i, int q);
+    longint average;
+    longint power;
+    int rssi;
+    int open_level;
+    bit sq;
+    expect_t entry;
+    open_level = -int'(tag[`MTK_TAG_SQ_LEVEL]);
+    power = longint'(i) * i + longint'(q) * q;
+    if (tag[`MTK_TAG_CLR]) begin
+      rssi = model_rssi(power, code);
+      if (model_sq[ch] && rssi > open_level - 3 && rssi < open_level) open_clears++;
+      model_avg[ch] = 0;
+      model_sq[ch]  = 1'b0;
+    end
+    average = model_avg[ch] + power - (model_avg[ch] >> 6);
+    if (average >= (longint'(1) << 25)) fail(ch, $sformatf("average %0d past 25 bits", average));
+    rssi = model_rssi(average, code);
+    sq = model_sq[ch] ? (rssi > open_level - 3) : (rssi >= open_level);
+    if (sq && !model_sq[ch]) opens++;
+    if (!sq && model_sq[ch]) closes++;
+    if (average == 0) zero_averages++;
+    exact_db = (average == 0) ? -200.0 : 10.0 * $log10(
+        $itor(average) / 64.0 / (CIC_GAIN * CIC_GAIN) / (code_gain(code) * code_gain(code))
+        / (2.0 * FULL_SCALE * FULL_SCALE));
+    model_avg[ch] = average;
+    model_sq[ch] = sq;
+    last_rssi = rssi;
+    last_sq = sq;
+    entry.ch = ch;
+    entry.cycle = cycle;
+    entry.rssi = rssi;
+    entry.sq = sq;
+    expected.push_back(entry);
+  endfunction
+
+  // ==========================================================================
+  // Result monitor
+  // ==========================================================================
+  bit reset_seen = 1'b1;
+
+  always @(posedge clk) begin
+    expect_t entry;
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "tb_burst_det seed %0d: watchdog", seed);
+    reset_seen <= !rst_n;
+    if (reset_seen && m_valid) fail(0, "m_valid in the first cycle after reset");
+    if (rst_n && m_valid) begin
+      if (expected.size() == 0) begin
+        fail(0, "result without a sample");
+      end else begin
+        entry = expected.pop_front();
+        checked++;
+        // The entry is made at the edge before the one that takes s_valid
+        if (cycle != entry.cycle + LATENCY + 1) begin
+          fail(entry.ch, $sformatf("result %0d cycles after its sample", cycle - entry.cycle));
+        end
+        if ($signed(m_rssi) != entry.rssi || m_sq != entry.sq) begin
+          fail(entry.ch, $sformatf(
+               "RSSI %0d SQ %0d, model %0d %0d", $signed(m_rssi), m_sq, entry.rssi, entry.sq));
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Sample source
+  // ==========================================================================
+  slot_source source;
+  int last_channel = -1;
+  bit [7:0] sq_level[NUM_CHANNELS];
+
+  // Tag of the channel's next 4-sps sample, that of its last beat
+  function automatic bit [`MTK_TAG_W-1:0] next_sample(int ch, bit clear, int rate, bit track,
+                                                      bit reacq);
+    bit [`MTK_TAG_W-1:0] tag;
+    if (clear || !source.started[ch]) begin
+      tag = source.clear_beat(ch, rate);
+    end else begin
+      do tag = source.next_beat(ch, track, reacq); while (!tag[`MTK_TAG_DSTROBE]);
+    end
+    tag[`MTK_TAG_SQ_LEVEL] = sq_level[ch];
+    return tag;
+  endfunction
+
+  task automatic send(int ch, bit [`MTK_TAG_W-1:0] tag, int code, int i, int q);
+    bit [`MTK_SIDE_W-1:0] side;
+    side = {$urandom, $urandom};
+    side[`MTK_SIDE_RSSI] = code;
+    side[`MTK_SIDE_SQ] = 1'b0;
+    if (ch == last_channel && !tag[`MTK_TAG_CLR]) repeats++;
+    last_channel = ch;
+    model_sample(ch, tag, code, i, q);
+    s_valid <= 1'b1;
+    s_tag   <= tag;
+    s_side  <= side;
+    s_i     <= i[`MTK_LINE_W-1:0];
+    s_q     <= q[`MTK_LINE_W-1:0];
+    @(posedge clk);
+    s_valid <= 1'b0;
+    s_tag   <= {$urandom, $urandom, $urandom};
+    s_side  <= {$urandom, $urandom};
+    if ($urandom_range(999) < reset_pmil) begin
+      // Reset with results in flight, next sample in the first cycle after
+      repeat ($urandom_range(24)) @(posedge clk);
+      rst_n <= 1'b0;
+      repeat ($urandom_range(4, 1)) @(posedge clk);
+      expected.delete();
+      for (int k = 0; k < NUM_CHANNELS; k++) source.started[k] = 1'b0;
+      last_channel = -1;
+      resets++;
+      rst_n <= 1'b1;
+      return;
+    end
+    repeat (SLOT - 1) @(posedge clk);
+    if ($urandom_range(9) == 0) repeat ($urandom_range(5)) @(posedge clk);
+  endtask
+
+  // Tone at the decimator output for an input tone at level_db dBFS
+  real level_db[NUM_CHANNELS];
+  real phase[NUM_CHANNELS];
+  real step[NUM_CHANNELS];
+  int code_of[NUM_CHANNELS];
+
+  function automatic int clamp_line(real value);
+    int result;
+    result = round_real(value);
+    if (result > LINE_MAX) result = LINE_MAX;
+    if (result < -LINE_MAX) result = -LINE_MAX;
+    return result;
+  endfunction
+
+  // Gain code of a settled AGC on a constant envelope at the channel's level
+  function automatic void set_level(int ch, real db);
+    real amplitude;
+    amplitude = FULL_SCALE * $sqrt(2.0) * $pow(10.0, db / 20.0);
+    level_db[ch] = db;
+    code_of[ch] = power_code(longint'(amplitude * amplitude * 256.0));
+  endfunction
+
+  function automatic void tone(int ch, output int i, output int q);
+    real amplitude;
+    amplitude = FULL_SCALE * $sqrt(2.0) * $pow(10.0, level_db[ch] / 20.0) * code_gain(code_of[ch])
+                * CIC_GAIN;
+    i = clamp_line(amplitude * $cos(phase[ch]));
+    q = clamp_line(amplitude * $sin(phase[ch]));
+    phase[ch] += step[ch];
+    if (phase[ch] > 2.0 * PI) phase[ch] -= 2.0 * PI;
+  endfunction
+
+  task automatic tone_sample(int ch);
+    bit [`MTK_TAG_W-1:0] tag;
+    int i;
+    int q;
+    tag = next_sample(ch, 1'b0, $urandom_range(2), $urandom_range(1), 1'b0);
+    tone(ch, i, q);
+    send(ch, tag, code_of[ch], i, q);
+  endtask
+
+  // ==========================================================================
+  // Scenario: RSSI of tones against the input level
+  // ==========================================================================
+  task automatic run_level();
+    real worst = 0.0;
+    for (int round = 0; round < 12; round++) begin
+      for (int ch = 0; ch < channels; ch++) begin
+        set_level(ch, -62.0 + 60.0 * $itor($urandom_range(1000)) / 1000.0);
+      end
+      repeat (400) begin
+        for (int ch = 0; ch < channels; ch++) tone_sample(ch);
+      end
+      for (int ch = 0; ch < channels; ch++) begin
+        real error_db;
+        tone_sample(ch);
+        error_db = $itor(last_rssi) - level_db[ch];
+        if (error_db * error_db > worst * worst) worst = error_db;
+        if (error_db > 1.0 || error_db < -1.0) begin
+          fail(ch, $sformatf(
+               "RSSI %0d for a tone at %.2f dBFS (code %0d)",
+               last_rssi,
+               level_db[ch],
+               code_of[ch]
+               ));
+        end
+        if ($itor(last_rssi) - exact_db > 0.8 || $itor(last_rssi) - exact_db < -0.8)
+        begin
+          fail(ch, $sformatf("RSSI %0d for an exact %.2f dBFS", last_rssi, exact_db));
+        end
+      end
+    end
+    $display("worst RSSI error on tones %.2f dB", worst);
+  endtask
+
+  // ==========================================================================
+  // Scenario: RSSI at two fixed levels, exact to the dB
+  // ==========================================================================
+  task automatic run_directed(real first_db, real second_db);
+    for (int ch = 0; ch < channels; ch++) set_level(ch, (ch % 2 == 0) ? first_db : second_db);
+    repeat (400) begin
+      for (int ch = 0; ch < channels; ch++) tone_sample(ch);
+    end
+    for (int ch = 0; ch < channels; ch++) begin
+      tone_sample(ch);
+      $display("channel %0d: RSSI %0d for a tone at %.1f dBFS", ch, last_rssi,
+               level_db[ch]);
+      if ($itor(last_rssi) != level_db[ch]) begin
+        fail(ch, $sformatf("RSSI %0d for a tone at %.1f dBFS", last_rssi, level_db[ch]));
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Scenario: squelch hysteresis
+  // ==========================================================================
+  task automatic run_squelch();
+    real offsets[$] = '{-10.0, 1.5, -1.5, -4.5, -1.5, 1.5, -8.0};
+    bit expect_open[$] = '{0, 1, 1, 0, 0, 1, 0};
+    for (int ch = 0; ch < channels; ch++) sq_level[ch] = $urandom_range(58, 20);
+    foreach (offsets[k]) begin
+      for (int ch = 0; ch < channels; ch++) set_level(ch, -$itor(sq_level[ch]) + offsets[k]);
+      repeat (600) begin
+        for (int ch = 0; ch < channels; ch++) tone_sample(ch);
+      end
+      for (int ch = 0; ch < channels; ch++) begin
+        tone_sample(ch);
+        if (last_sq != expect_open[k]) begin
+          fail(ch, $sformatf(
+               "squelch %0d at %.1f dBFS, level %0d, expected %0d",
+               last_sq,
+               level_db[ch],
+               sq_level[ch],
+               expect_open[k]
+               ));
+        end
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Scenario: random samples, codes, levels and clears
+  // ==========================================================================
+  typedef enum {
+    SEG_ZERO,
+    SEG_SMALL,
+    SEG_TONE,
+    SEG_FULL,
+    SEG_NOISE
+  } segment_e;
+
+  segment_e segment[NUM_CHANNELS];
+  int segment_left[NUM_CHANNELS];
+  int noise_amplitude[NUM_CHANNELS];
+
+  task automatic random_sample(int ch);
+    bit [`MTK_TAG_W-1:0] tag;
+    bit clear;
+    int i;
+    int q;
+    int code;
+    int level;
+    if (segment_left[ch] == 0) begin
+      segment[ch] = segment_e'($urandom_range(4));
+      segment_left[ch] = $urandom_range(300, 1);
+      set_level(ch, -70.0 + 68.0 * $itor($urandom_range(1000)) / 1000.0);
+      noise_amplitude[ch] = 1 << $urandom_range(9);
+      // Squelch level near the reading of the channel, or anywhere
+      if ($urandom_range(3) == 0) begin
+        sq_level[ch] = $urandom;
+      end else begin
+        sq_level[ch] = 8'(-$rtoi(level_db[ch]) + $signed($urandom_range(8)) - 4);
+      end
+    end
+    segment_left[ch]--;
+    clear = ($urandom_range(99) < clear_pct);
+    tag = next_sample(ch, clear, $urandom_range(2), $urandom_range(1), $urandom_range(7) == 0);
+    code = code_of[ch];
+    if ($urandom_range(15) == 0) code = 8 * $urandom_range(23) + $urandom_range(7);
+    case (segment[ch])
+      SEG_ZERO: begin
+        i = 0;
+        q = 0;
+      end
+      SEG_SMALL: begin
+        i = $signed($urandom_range(4)) - 2;
+        q = $signed($urandom_range(4)) - 2;
+      end
+      SEG_TONE: tone(ch, i, q);
+      SEG_FULL: begin
+        i = ($urandom_range(1) == 1) ? LINE_MAX : -LINE_MAX;
+        q = ($urandom_range(1) == 1) ? LINE_MAX : -LINE_MAX;
+      end
+      default: begin
+        i = $signed($urandom_range(2 * noise_amplitude[ch])) - noise_amplitude[ch];
+        q = $signed($urandom_range(2 * noise_amplitude[ch])) - noise_amplitude[ch];
+        if (i > LINE_MAX) i = LINE_MAX;
+        if (q > LINE_MAX) q = LINE_MAX;
+        if (i < -LINE_MAX) i = -LINE_MAX;
+        if (q < -LINE_MAX) q = -LINE_MAX;
+      end
+    endcase
+    // A clear whose first reading falls inside the hysteresis of the level
+    if (clear && $urandom_range(1) == 1) begin
+      level = -model_rssi(longint'(i) * i + longint'(q) * q, code) - 1 - $urandom_range(1);
+      if (level >= 0 && level <= 255) begin
+        sq_level[ch] = level;
+        tag[`MTK_TAG_SQ_LEVEL] = level;
+      end
+    end
+    send(ch, tag, code, i, q);
+  endtask
+
+  task automatic run_model();
+    int ch;
+    int run;
+    ch  = 0;
+    run = 0;
+    for (int n = 0; n < samples; n++) begin
+      // Runs of one channel in consecutive slots read through the bank buffer
+      if (run == 0) begin
+        ch  = $urandom_range(channels - 1);
+        run = $urandom_range(run_length, 1);
+      end
+      run--;
+      random_sample(ch);
+    end
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+  initial begin
+    string scenario;
+    real first_db;
+    real second_db;
+    if (!$value$plusargs("seed=%d", seed)) seed = $urandom;
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "model";
+    if (!$value$plusargs("channels=%d", channels)) channels = 4;
+    if (!$value$plusargs("run=%d", run_length)) run_length = 1;
+    if (!$value$plusargs("clear_pct=%d", clear_pct)) clear_pct = 2;
+    if (!$value$plusargs("reset_pmil=%d", reset_pmil)) reset_pmil = 0;
+    if (!$value$plusargs("samples=%d", samples)) samples = 4000;
+    if (!$value$plusargs("first_db=%f", first_db)) first_db = -60.0;
+    if (!$value$plusargs("second_db=%f", second_db)) second_db = -20.0;
+    void'($urandom(seed));
+    if (channels > NUM_CHANNELS) channels = NUM_CHANNELS;
+    $display("tb_burst_det: %0d channels in the bank, %0d used, seed %0d", NUM_CHANNELS, channels,
+             seed);
+
+    model_tables();
+    source = new(NUM_CHANNELS);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      phase[ch] = 2.0 * PI * $itor($urandom_range(999)) / 1000.0;
+      step[ch] = 2.0 * PI * ($itor($urandom_range(2000)) - 1000.0) / 8000.0;
+      sq_level[ch] = 8'd60;
+      segment_left[ch] = 0;
+      set_level(ch, -30.0);
+    end
+
+    rst_n   = 1'b0;
+    s_valid = 1'b0;
+    s_tag   = '0;
+    s_side  = '0;
+    s_i     = '0;
+    s_q     = '0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    case (scenario)
+      "level":    run_level();
+      "directed": run_directed(first_db, second_db);
+      "squelch": run_squelch();
+      "model":   run_model();
+      default:   $fatal(1, "unknown scenario %s", scenario);
+    endcase
+    repeat (LATENCY + 2) @(posedge clk);
+
+    $display("%0d results checked, %0d opens, %0d closes, %0d zero averages, %0d repeats",
+             checked, opens, closes, zero_averages, repeats);
+    $display("%0d clears of an open channel inside the hysteresis", open_clears);
+    if (reset_pmil != 0) $display("%0d resets in traffic", resets);
+    if (expected.size() != 0) fail(0, $sformatf("%0d results missing", expected.size()));
+    if (checked == 0) fail(0, "no result checked");
+    if (scenario == "model" && (opens == 0 || closes == 0 || zero_averages == 0 ||
+                                open_clears == 0)) begin
+      fail(0, "squelch never opened, closed or cleared open, or the average never read zero");
+    end
+    if (errors != 0) $fatal(1, "tb_burst_det %s seed %0d: %0d errors", scenario, seed, errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

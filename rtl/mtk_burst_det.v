@@ -1,0 +1,329 @@
+// ============================================================================
+// mtk_burst_det.v : in-band power, RSSI and squelch at 4 sps
+// ============================================================================
+`include "mtk_defs.vh"
+
+module mtk_burst_det #(
+    parameter NUM_CHANNELS = 128
+) (
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire                   s_valid,
+    // Only CH, CLR and SQ_LEVEL of the tag and the gain code of the side
+    // band are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [ `MTK_TAG_W-1:0] s_tag,
+    input  wire [`MTK_SIDE_W-1:0] s_side,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [`MTK_LINE_W-1:0] s_i,
+    input  wire [`MTK_LINE_W-1:0] s_q,
+    output wire                   m_valid,
+    output wire                   m_sq,
+    output wire [`MTK_RSSI_W-1:0] m_rssi
+);
+
+  // ==========================================================================
+  // Word lengths and constants
+  // ==========================================================================
+  localparam ADDR_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
+  localparam X_W = `MTK_LINE_W;
+  localparam SQUARE_W = 2 * X_W;
+  localparam AVG_W = 25;
+  localparam LEAK_SHIFT = 6;
+  localparam MSB_W = 5;
+  localparam MANT_W = 4;
+  localparam CODE_W = `MTK_RSSI_W;
+  localparam RSSI_W = `MTK_RSSI_W;
+  localparam SUM_W = 18;
+  localparam LATENCY = 18;
+
+  // Cycle after s_valid at which each step is registered
+  localparam SQUARE_STAGE = 0;
+  localparam POWER_STAGE = SQUARE_STAGE + 2;
+  localparam AVG_STAGE = POWER_STAGE + 1;
+  localparam MSB_STAGE = AVG_STAGE + 1;
+  localparam SUM_STAGE = MSB_STAGE + 1;
+  localparam DECIDE_STAGE = SUM_STAGE + 1;
+  localparam WRITE_STAGE = DECIDE_STAGE + 1;
+
+  localparam signed [SUM_W-1:0] LOG2_STEP = 18'sd771;
+  localparam signed [SUM_W-1:0] GAIN_STEP = 18'sd1541;
+  localparam signed [SUM_W-1:0] FULL_SCALE_LOG = 18'sd19265;
+  localparam signed [SUM_W-1:0] HALF = 18'sd128;
+  localparam signed [SUM_W-1:0] RSSI_MAX = 18'sd127;
+  localparam signed [SUM_W-1:0] RSSI_MIN = -18'sd128;
+  localparam signed [SUM_W-1:0] SQ_HYSTERESIS = 18'sd3;
+
+  // Row of the burst bank
+  localparam ROW_AVG_LSB = 0;
+  localparam ROW_SQ = ROW_AVG_LSB + AVG_W;
+  localparam ROW_W = ROW_SQ + 1;
+
+  // ==========================================================================
+  // Slot pipeline, one-hot by cycle after s_valid
+  // ==========================================================================
+  reg  [LATENCY-1:1] pipe_reg;
+  wire [LATENCY-1:0] stage = {pipe_reg, s_valid};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pipe_reg <= {(LATENCY - 1) {1'b0}};
+    end else begin
+      pipe_reg <= stage[LATENCY-2:0];
+    end
+  end
+
+  reg m_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_valid_reg <= 1'b0;
+    end else begin
+      m_valid_reg <= stage[LATENCY-1];
+    end
+  end
+
+  // ==========================================================================
+  // Input capture
+  // ==========================================================================
+  reg [ADDR_W-1:0] channel_reg;
+  reg              clear_reg;
+  reg [       7:0] sq_level_reg;
+  reg [CODE_W-1:0] code_reg;
+
+  always @(posedge clk) begin
+    if (s_valid) begin
+      channel_reg  <= s_tag[ADDR_W-1:0];
+      clear_reg    <= s_tag[`MTK_TAG_CLR];
+      sq_level_reg <= s_tag[`MTK_TAG_SQ_LEVEL];
+      code_reg <= s_side[`MTK_SIDE_RSSI];
+    end
+  end
+
+  // ==========================================================================
+  // Context bank
+  // ==========================================================================
+  wire [ROW_W-1:0] rd_data;
+  wire [ROW_W-1:0] row_next;
+
+  mtk_ctx_bank #(
+      .DEPTH (NUM_CHANNELS),
+      .WIDTH (ROW_W),
+      .ADDR_W(ADDR_W)
+  ) u_bank (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_en  (s_valid),
+      .rd_addr(s_tag[ADDR_W-1:0]),
+      .rd_data(rd_data),
+      .wr_en  (stage[WRITE_STAGE]),
+      .wr_addr(channel_reg),
+      .wr_data(row_next)
+  );
+
+  reg [AVG_W-1:0] avg_reg;
+  reg             sq_reg;
+
+  always @(posedge clk) begin
+    if (stage[1]) begin
+      avg_reg <= clear_reg ? {AVG_W{1'b0}} : rd_data[ROW_AVG_LSB+:AVG_W];
+      sq_reg  <= !clear_reg && rd_data[ROW_SQ];
+    end
+  end
+
+  // ==========================================================================
+  // Squares
+  // ==========================================================================
+  wire [SQUARE_W-1:0] i_square;
+  wire [SQUARE_W-1:0] q_square;
+
+  mtk_mult #(
+      .A_W(X_W),
+      .B_W(X_W)
+  ) u_mult_i (
+      .clk(clk),
+      .a  (s_i),
+      .b  (s_i),
+      .p  (i_square)
+  );
+
+  mtk_mult #(
+      .A_W(X_W),
+      .B_W(X_W)
+  ) u_mult_q (
+      .clk(clk),
+      .a  (s_q),
+      .b  (s_q),
+      .p  (q_square)
+  );
+
+  // ==========================================================================
+  // Power average
+  // ==========================================================================
+  reg [SQUARE_W-1:0] power_reg;
+  reg [   AVG_W-1:0] leaked_reg;
+
+  always @(posedge clk) begin
+    if (stage[POWER_STAGE]) begin
+      power_reg  <= i_square + q_square;
+      leaked_reg <= avg_reg - (avg_reg >> LEAK_SHIFT);
+    end
+  end
+
+  reg [AVG_W-1:0] avg_next_reg;
+
+  always @(posedge clk) begin
+    if (stage[AVG_STAGE]) begin
+      avg_next_reg <= leaked_reg + {{(AVG_W - SQUARE_W) {1'b0}}, power_reg};
+    end
+  end
+
+  // ==========================================================================
+  // Gain of the code, with the offset and the rounding half
+  // ==========================================================================
+  wire [      4:0] gain_exp = code_reg[`MTK_GAIN_EXP];
+  wire [      2:0] gain_bin = code_reg[`MTK_GAIN_BIN];
+  reg  [SUM_W-1:0] gain_log;
+
+  // round(5120 log10(M)) of the mantissas of the AGC
+  always @(*) begin
+    case ({
+      gain_exp[0], gain_bin
+    })
+      4'd0:    gain_log = 18'd16116;
+      4'd1:    gain_log = 18'd15992;
+      4'd2:    gain_log = 18'd15881;
+      4'd3:    gain_log = 18'd15780;
+      4'd4:    gain_log = 18'd15688;
+      4'd5:    gain_log = 18'd15602;
+      4'd6:    gain_log = 18'd15523;
+      4'd7:    gain_log = 18'd15447;
+      4'd8:    gain_log = 18'd15344;
+      4'd9:    gain_log = 18'd15222;
+      4'd10:   gain_log = 18'd15111;
+      4'd11:   gain_log = 18'd15009;
+      4'd12:   gain_log = 18'd14916;
+      4'd13:   gain_log = 18'd14830;
+      4'd14:   gain_log = 18'd14753;
+      default: gain_log = 18'd14678;
+    endcase
+  end
+
+  wire signed [SUM_W-1:0] gain_steps = $signed({{(SUM_W - 4) {1'b0}}, gain_exp[4:1]}) + 18'sd2;
+  reg signed  [SUM_W-1:0] gain_term_reg;
+
+  always @(posedge clk) begin
+    if (stage[1]) begin
+      gain_term_reg <= gain_steps * GAIN_STEP - $signed(gain_log) - FULL_SCALE_LOG + HALF;
+    end
+  end
+
+  // ==========================================================================
+  // Leading one of the new average
+  // ==========================================================================
+  reg     [MSB_W-1:0] msb;
+  integer             bit_index;
+
+  always @(*) begin
+    msb = {MSB_W{1'b0}};
+    for (bit_index = 0; bit_index < AVG_W; bit_index = bit_index + 1) begin
+      if (avg_next_reg[bit_index]) begin
+        msb = bit_index[MSB_W-1:0];
+      end
+    end
+  end
+
+  // Only the four bits below the leading one are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [AVG_W+MANT_W-1:0] avg_norm = {avg_next_reg, {MANT_W{1'b0}}} << (AVG_W - 1 - msb);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg [MSB_W-1:0] msb_reg;
+  reg [MANT_W-1:0] mant_reg;
+  reg avg_zero_reg;
+
+  always @(posedge clk) begin
+    if (stage[MSB_STAGE]) begin
+      msb_reg      <= msb;
+      mant_reg     <= avg_norm[AVG_W+MANT_W-2-:MANT_W];
+      avg_zero_reg <= (avg_next_reg == {AVG_W{1'b0}});
+    end
+  end
+
+  // ==========================================================================
+  // RSSI in 1/256 dB
+  // ==========================================================================
+  // round(2560 log10(1 + (k + 0.5) / 16)) at the centre of each mantissa bin
+  reg [SUM_W-1:0] mant_log;
+
+  always @(*) begin
+    case (mant_reg)
+      4'd0:    mant_log = 18'd34;
+      4'd1:    mant_log = 18'd100;
+      4'd2:    mant_log = 18'd161;
+      4'd3:    mant_log = 18'd220;
+      4'd4:    mant_log = 18'd276;
+      4'd5:    mant_log = 18'd328;
+      4'd6:    mant_log = 18'd379;
+      4'd7:    mant_log = 18'd427;
+      4'd8:    mant_log = 18'd474;
+      4'd9:    mant_log = 18'd518;
+      4'd10:   mant_log = 18'd561;
+      4'd11:   mant_log = 18'd602;
+      4'd12:   mant_log = 18'd642;
+      4'd13:   mant_log = 18'd680;
+      4'd14:   mant_log = 18'd717;
+      default: mant_log = 18'd753;
+    endcase
+  end
+
+  wire signed [SUM_W-1:0] msb_log = $signed({{(SUM_W - MSB_W) {1'b0}}, msb_reg}) * LOG2_STEP;
+  reg signed  [SUM_W-1:0] rssi_sum_reg;
+
+  always @(posedge clk) begin
+    if (stage[SUM_STAGE]) begin
+      rssi_sum_reg <= msb_log + $signed(mant_log) + gain_term_reg;
+    end
+  end
+
+  // ==========================================================================
+  // Saturation and squelch with hysteresis
+  // ==========================================================================
+  wire signed [SUM_W-1:0] rssi_whole = rssi_sum_reg >>> 8;
+  wire signed [SUM_W-1:0] rssi_wide = avg_zero_reg ? RSSI_MIN :
+                                      (rssi_whole > RSSI_MAX) ? RSSI_MAX :
+                                      (rssi_whole < RSSI_MIN) ? RSSI_MIN : rssi_whole;
+  wire signed [SUM_W-1:0] open_level = -$signed({{(SUM_W - 8) {1'b0}}, sq_level_reg});
+  wire signed [SUM_W-1:0] close_level = open_level - SQ_HYSTERESIS;
+  wire sq_next = sq_reg ? (rssi_wide > close_level) : (rssi_wide >= open_level);
+
+  reg [RSSI_W-1:0] rssi_reg;
+  reg sq_next_reg;
+
+  always @(posedge clk) begin
+    if (stage[DECIDE_STAGE]) begin
+      rssi_reg    <= rssi_wide[RSSI_W-1:0];
+      sq_next_reg <= sq_next;
+    end
+  end
+
+  assign row_next = {sq_next_reg, avg_next_reg};
+
+  // ==========================================================================
+  // Outputs, held until the next result
+  // ==========================================================================
+  reg [RSSI_W-1:0] rssi_out_reg;
+  reg sq_out_reg;
+
+  always @(posedge clk) begin
+    if (stage[LATENCY-1]) begin
+      rssi_out_reg <= rssi_reg;
+      sq_out_reg   <= sq_next_reg;
+    end
+  end
+
+  assign m_valid = m_valid_reg;
+  assign m_sq    = sq_out_reg;
+  assign m_rssi  = rssi_out_reg;
+
+endmodule
