@@ -27,7 +27,12 @@ module mtk_filter_array #(
     output wire [`MTK_FILT_W-1:0] m_wide_a_i,
     output wire [`MTK_FILT_W-1:0] m_wide_a_q,
     output wire [`MTK_FILT_W-1:0] m_wide_b_i,
-    output wire [`MTK_FILT_W-1:0] m_wide_b_q
+    output wire [`MTK_FILT_W-1:0] m_wide_b_q,
+
+    output wire                     m_lag_valid,
+    output wire [2*`MTK_LINE_W-1:0] m_lag1,
+    output wire [2*`MTK_LINE_W-1:0] m_lag4,
+    output wire [2*`MTK_LINE_W-1:0] m_lag16
 );
 
   // ==========================================================================
@@ -156,7 +161,11 @@ module mtk_filter_array #(
       .s_i       (s_i),
       .s_q       (s_q),
       .operands_i(operands_i),
-      .operands_q(operands_q)
+      .operands_q(operands_q),
+      .lag_valid (m_lag_valid),
+      .lag1      (m_lag1),
+      .lag4      (m_lag4),
+      .lag16     (m_lag16)
   );
 
   // ==========================================================================

@@ -19,7 +19,12 @@ module mtk_filter_line #(
     input wire [   LINE_W-1:0] s_q,
 
     output wire [33*PRE_W-1:0] operands_i,
-    output wire [33*PRE_W-1:0] operands_q
+    output wire [33*PRE_W-1:0] operands_q,
+
+    output wire                lag_valid,
+    output wire [2*LINE_W-1:0] lag1,
+    output wire [2*LINE_W-1:0] lag4,
+    output wire [2*LINE_W-1:0] lag16
 );
 
   // ==========================================================================
@@ -157,6 +162,12 @@ module mtk_filter_line #(
 
   // Pair 8 is added at stage 2, when w[8] is no longer on the read port
   assign window[8] = row_a_reg[7*SAMPLE_W+:SAMPLE_W];
+
+  // Lagged samples of the carrier estimator at stage 2
+  assign lag_valid = stage2_reg;
+  assign lag1      = row_a_reg[0+:SAMPLE_W];
+  assign lag4      = row_a_reg[3*SAMPLE_W+:SAMPLE_W];
+  assign lag16     = window[16];
 
   // ==========================================================================
   // Pre-adders

@@ -7,7 +7,9 @@ module mtk_filter_array_checker #(
     parameter SLOT         = 16,
     parameter ISSUE_START  = 2,
     parameter ISSUE_CYCLES = 14,
-    parameter PRODUCTS     = 83
+    parameter PRODUCTS     = 83,
+    parameter LAG_DELAY    = 2,
+    parameter LAG_W        = 20
 ) (
     input wire             clk,
     input wire             rst_n,
@@ -15,7 +17,11 @@ module mtk_filter_array_checker #(
     input wire             m_valid,
     input wire [LANES-1:0] lane_issue,
     input wire             bank_rd_en,
-    input wire             bank_wr_en
+    input wire             bank_wr_en,
+    input wire             m_lag_valid,
+    input wire [LAG_W-1:0] m_lag1,
+    input wire [LAG_W-1:0] m_lag4,
+    input wire [LAG_W-1:0] m_lag16
 );
 
   // ==========================================================================
@@ -116,16 +122,40 @@ module mtk_filter_array_checker #(
   assert property (p_bank_writes)
   else $error("mtk_filter_array: line write-back out of place at %0t", $time);
 
+  // ==========================================================================
+  // Lagged samples of the carrier estimator
+  // ==========================================================================
+  property p_lag_timing;
+    @(posedge clk) disable iff (!rst_n) known[LAG_DELAY] |-> (m_lag_valid == history[LAG_DELAY]);
+  endproperty
+  a_lag_timing :
+  assert property (p_lag_timing)
+  else
+    $error("mtk_filter_array: m_lag_valid not %0d cycles after s_valid at %0t", LAG_DELAY, $time);
+
+  property p_lag_known;
+    @(posedge clk) disable iff (!rst_n) m_lag_valid |-> !$isunknown(
+        {m_lag1, m_lag4, m_lag16}
+    );
+  endproperty
+  a_lag_known :
+  assert property (p_lag_known)
+  else $error("mtk_filter_array: unknown lagged sample at %0t", $time);
+
 endmodule
 
 bind mtk_filter_array mtk_filter_array_checker #(
     .LANES(LANES)
 ) u_filter_array_checker (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .s_valid   (s_valid),
-    .m_valid   (m_valid),
-    .lane_issue(lane_issue),
-    .bank_rd_en(u_line.bank_rd_en),
-    .bank_wr_en(u_line.bank_wr_en)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .s_valid    (s_valid),
+    .m_valid    (m_valid),
+    .lane_issue (lane_issue),
+    .bank_rd_en (u_line.bank_rd_en),
+    .bank_wr_en (u_line.bank_wr_en),
+    .m_lag_valid(m_lag_valid),
+    .m_lag1     (m_lag1),
+    .m_lag4     (m_lag4),
+    .m_lag16    (m_lag16)
 );

@@ -7,12 +7,15 @@ algorithm, section 5, and the vector files that the testbench replays.
 
 Each vector line is one 4-sps sample, in hexadecimal:
 
-    gap tag side i q mf_i mf_q na_i na_q nb_i nb_q wa_i wa_q wb_i wb_q
+    gap tag side i q mf_i mf_q na_i na_q nb_i nb_q wa_i wa_q wb_i wb_q lag1 lag4 lag16
 
 gap is the number of clocks from the previous s_valid. A gap of 0 lets the
 testbench choose a random gap of at least 16, and RESET_GAP asks it to reset
 the unit while the previous sample is in flight and to present this sample
-in the first cycle after the reset. Outputs are 16-bit two's complement.
+in the first cycle after the reset. Outputs are 16-bit two's complement. The
+lagged samples x(n - 1), x(n - 4) and x(n - 16) of the carrier estimator
+(section 4.4.5) are 20 bits each, Q in the upper 10 bits, zero before a
+clear.
 """
 
 import argparse
@@ -34,10 +37,11 @@ OUT_W = 16
 SHIFT = {"mf": 7, "narrow": 8, "wide": 6}
 
 # Tag fields
-TAG_W = 69
+TAG_W = 86
 TAG_CH_LSB = 0
 TAG_CLR = 63
-SIDE_W = 26
+SIDE_W = 27
+LAGS = (1, 4, 16)
 
 OUT_NAMES = ["mf", "na", "nb", "wa", "wb"]
 RESET_GAP = 0xFF
@@ -111,6 +115,7 @@ class FilterModel:
             acc_i = sum(h[j] * window[j][0] for j in range(TAPS))
             acc_q = sum(h[j] * window[j][1] for j in range(TAPS))
             out[name] = (round_clip(acc_i, shift_of(name)), round_clip(acc_q, shift_of(name)))
+        out["lags"] = [window[lag] for lag in LAGS]
         return out
 
 
@@ -147,7 +152,8 @@ class Writer:
                         gap=first_gap if k == 0 else 0)
 
     def sample(self, channel, clear, i, q, gap=0):
-        tag = int(self.rng.integers(0, 1 << 62)) | (int(self.rng.integers(0, 1 << 7)) << 62)
+        tag = (int(self.rng.integers(0, 1 << 62)) | (int(self.rng.integers(0, 1 << 62)) << 62)) & (
+            (1 << TAG_W) - 1)
         tag &= ~(((1 << 7) - 1) << TAG_CH_LSB)
         tag &= ~(1 << TAG_CLR)
         tag |= channel << TAG_CH_LSB
@@ -157,9 +163,11 @@ class Writer:
         self.peaks.append(out["mf"])
         mask16 = (1 << OUT_W) - 1
         mask10 = (1 << LINE_W) - 1
-        fields = ["%x" % gap, "%018x" % tag, "%07x" % side, "%03x" % (i & mask10), "%03x" % (q & mask10)]
+        fields = ["%x" % gap, "%022x" % tag, "%07x" % side, "%03x" % (i & mask10), "%03x" % (q & mask10)]
         for name in ("mf", "na", "nb", "wa", "wb"):
             fields += ["%04x" % (out[name][0] & mask16), "%04x" % (out[name][1] & mask16)]
+        for lag_i, lag_q in out["lags"]:
+            fields.append("%05x" % (((lag_q & mask10) << LINE_W) | (lag_i & mask10)))
         self.lines.append(" ".join(fields))
 
     def random_value(self, style):

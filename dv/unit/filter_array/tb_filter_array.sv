@@ -10,6 +10,8 @@ module tb_filter_array #(
   localparam LATENCY = 18;
   localparam SLOT = `MTK_SLOT_CYCLES;
   localparam OUTPUTS = 10;
+  localparam LAGS = 3;
+  localparam LAG_DELAY = 2;
   localparam MAX_VECTORS = 4096;
   localparam WATCHDOG_CYCLES = 200000;
   localparam RESET_GAP = 'hFF;
@@ -22,16 +24,18 @@ module tb_filter_array #(
 
   always #5 clk = ~clk;
 
-  reg                    s_valid = 1'b0;
-  reg  [ `MTK_TAG_W-1:0] s_tag = '0;
-  reg  [`MTK_SIDE_W-1:0] s_side = '0;
-  reg  [`MTK_LINE_W-1:0] s_i = '0;
-  reg  [`MTK_LINE_W-1:0] s_q = '0;
+  reg                      s_valid = 1'b0;
+  reg  [   `MTK_TAG_W-1:0] s_tag = '0;
+  reg  [  `MTK_SIDE_W-1:0] s_side = '0;
+  reg  [  `MTK_LINE_W-1:0] s_i = '0;
+  reg  [  `MTK_LINE_W-1:0] s_q = '0;
 
-  wire                   m_valid;
-  wire [ `MTK_TAG_W-1:0] m_tag;
-  wire [`MTK_SIDE_W-1:0] m_side;
-  wire [`MTK_FILT_W-1:0] m_out          [OUTPUTS];
+  wire                     m_valid;
+  wire [   `MTK_TAG_W-1:0] m_tag;
+  wire [  `MTK_SIDE_W-1:0] m_side;
+  wire [  `MTK_FILT_W-1:0] m_out          [OUTPUTS];
+  wire                     m_lag_valid;
+  wire [2*`MTK_LINE_W-1:0] m_lag          [   LAGS];
 
   mtk_filter_array #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -55,7 +59,11 @@ module tb_filter_array #(
       .m_wide_a_i  (m_out[6]),
       .m_wide_a_q  (m_out[7]),
       .m_wide_b_i  (m_out[8]),
-      .m_wide_b_q  (m_out[9])
+      .m_wide_b_q  (m_out[9]),
+      .m_lag_valid (m_lag_valid),
+      .m_lag1      (m_lag[0]),
+      .m_lag4      (m_lag[1]),
+      .m_lag16     (m_lag[2])
   );
 
   // ==========================================================================
@@ -80,12 +88,16 @@ module tb_filter_array #(
   logic [`MTK_LINE_W-1:0] vec_i[MAX_VECTORS];
   logic [`MTK_LINE_W-1:0] vec_q[MAX_VECTORS];
   logic [`MTK_FILT_W-1:0] vec_out[MAX_VECTORS][OUTPUTS];
+  logic [2*`MTK_LINE_W-1:0] vec_lag[MAX_VECTORS][LAGS];
+  int lag_names[LAGS] = '{1, 4, 16};
 
-  // The file order of outputs is mf, narrow a, narrow b, wide a, wide b
+  // The file order of outputs is mf, narrow a, narrow b, wide a, wide b,
+  // then the lagged samples
   task automatic load_vectors(input string path);
     int fd;
     int got;
     logic [15:0] value[OUTPUTS];
+    logic [19:0] lag[LAGS];
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open vector file %s", path);
     while (!$feof(
@@ -93,7 +105,7 @@ module tb_filter_array #(
     )) begin
       got = $fscanf(
           fd,
-          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
           vec_gap[vector_count],
           vec_tag[vector_count],
           vec_side[vector_count],
@@ -108,10 +120,14 @@ module tb_filter_array #(
           value[6],
           value[7],
           value[8],
-          value[9]
+          value[9],
+          lag[0],
+          lag[1],
+          lag[2]
       );
-      if (got == 15) begin
+      if (got == 18) begin
         for (int k = 0; k < OUTPUTS; k++) vec_out[vector_count][k] = value[k];
+        for (int k = 0; k < LAGS; k++) vec_lag[vector_count][k] = lag[k];
         vector_count++;
         if (vector_count == MAX_VECTORS) break;
       end else if (got > 0) begin
@@ -132,6 +148,9 @@ module tb_filter_array #(
   int discarded = 0;
   int errors = 0;
   int issue_cycle[$];
+  int lag_sample[$];
+  int lag_cycle[$];
+  int lags_checked = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -178,6 +197,11 @@ module tb_filter_array #(
     end
 
     repeat (LATENCY + 4) @(posedge clk);
+    if (lags_checked != checked - discarded + discarded_lags) begin
+      $error("seed %0d: %0d lagged sample sets for %0d samples", seed, lags_checked,
+             checked - discarded + discarded_lags);
+      errors++;
+    end
     if (checked != vector_count) begin
       $error("seed %0d: %0d of %0d outputs seen or dropped by reset", seed, checked, vector_count);
       errors++;
@@ -191,16 +215,32 @@ module tb_filter_array #(
   // ==========================================================================
   // Checking
   // ==========================================================================
-  // Samples in flight at a reset produce no output
+  // Samples in flight at a reset produce no output. A sample whose lagged
+  // samples left before the reset counts them only once.
+  int discarded_lags = 0;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       discarded <= discarded + (sent - checked);
-      checked   <= sent;
+      discarded_lags <= discarded_lags + (sent - checked) - lag_sample.size();
+      checked <= sent;
       issue_cycle.delete();
+      lag_sample.delete();
+      lag_cycle.delete();
     end else begin
       if (s_valid) begin
         issue_cycle.push_back(cycle);
+        lag_sample.push_back(sent);
+        lag_cycle.push_back(cycle + LAG_DELAY);
         sent <= sent + 1;
+      end
+      if (m_lag_valid) begin
+        check_lags();
+      end else if (lag_cycle.size() > 0 && lag_cycle[0] == cycle) begin
+        $error("seed %0d cycle %0d: no lagged samples for sample %0d", seed, cycle, lag_sample[0]);
+        errors++;
+        void'(lag_sample.pop_front());
+        void'(lag_cycle.pop_front());
       end
       if (m_valid) begin
         check_output(checked);
@@ -208,6 +248,25 @@ module tb_filter_array #(
       end
     end
   end
+
+  task automatic check_lags;
+    int n;
+    if (lag_sample.size() == 0 || lag_cycle[0] != cycle) begin
+      $error("seed %0d cycle %0d: lagged samples out of place", seed, cycle);
+      errors++;
+      return;
+    end
+    n = lag_sample.pop_front();
+    void'(lag_cycle.pop_front());
+    lags_checked <= lags_checked + 1;
+    for (int k = 0; k < LAGS; k++) begin
+      if (m_lag[k] !== vec_lag[n][k]) begin
+        $error("seed %0d cycle %0d: sample %0d channel %0d x(n - %0d) = %h, expected %h", seed,
+               cycle, n, vec_tag[n][`MTK_TAG_CH], lag_names[k], m_lag[k], vec_lag[n][k]);
+        errors++;
+      end
+    end
+  endtask
 
   task automatic check_output(input int n);
     int start;
