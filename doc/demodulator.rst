@@ -418,8 +418,11 @@ A clear sets the channel to WAIT with zero sums and count. A REACQ does the
 same when the channel has left WAIT since it was last set to WAIT, and
 otherwise leaves the sums and the count running. A REACQ from a search
 timeout on the noise ahead of a burst thus does not restart sums that are
-already taking in its preamble. A sample with TRACK set in its tag moves the
-channel to IDLE.
+already taking in its preamble. A clear or a REACQ that reaches a sample in
+SOLVE therefore restarts the channel in WAIT with that sample, and no
+estimate and no timing phase leave for the held sums. A sample with TRACK
+set in its tag moves the channel to IDLE. The clear and the REACQ of a
+sample act before its TRACK.
 
 4.4.3 Arithmetic
 ~~~~~~~~~~~~~~~~
@@ -431,18 +434,25 @@ negative on one component and zero on the other. The five terms take 14
 products of 10 x 10 bits, issued on the four multipliers of the unit over
 four clocks. The sums C1, C4, C16 and T are 24 bits per component, signed,
 and P is 23 bits, unsigned. The shifts are arithmetic. The coherence test is
-made in the clock after the update.
+made on the updated sums, in the clocks after the update.
 
-Each of C1, C4, C16 and T is normalised as before the CORDIC: both
+Each of C1, C4, C16 and T is normalised before its CORDIC: both
 components are shifted left until the highest bit that differs from the sign,
 in either of them, lies just below the sign, and the top 16 bits are kept.
-Four vectoring CORDICs turn each vector by a quarter turn into the right
-half-plane and run iterations i = 0 to 15 with arithmetic right shifts and the
-arctangents round(2^19 atan(2^-i) / pi). The angles a1, a4, a16 and aT are
+When no bit differs from the sign, the shift is 22. Four vectoring CORDICs
+turn each vector with a negative real part by a quarter turn into the right
+half-plane (clockwise when its imaginary part is zero or positive, with the
+angle starting at 2^18, and anticlockwise otherwise, starting at -2^18), and
+run iterations i = 0 to 15 with arithmetic right shifts and the arctangents
+round(2^19 atan(2^-i) / pi). The angles a1, a4, a16 and aT are
 20 bits in units of pi 2^-19 and wrap at +-pi. The iterations run one per
 clock, 0 to 4 on the first sample of SOLVE, 5 to 12 on the second and 13 to
-15 on the third. In between, the CORDIC states are held in the sum fields of
-the row.
+15 on the third. In between, the CORDIC states are held in the sum, P and
+count fields of the row (220 bits). Each state is x (17 bits), y (18 bits,
+signed) and the angle (20 bits). x is kept without a sign bit, because it is
+never negative after the quarter turn and only grows in the iterations, and
+it stays below 2^17 because the CORDIC gain of 1.65 on a vector of at most
+2^15 sqrt(2) gives about 76,300.
 
 The angles are combined in units of 2^-20 Rs, 23 bits wide:
 
@@ -522,7 +532,7 @@ same tag. Its ports are listed below.
 Port              Width   Meaning
 ================  ======  =================================================
 ``s_valid``       1       Sample strobe, once per 4-sps sample
-``s_tag``         69      Slot tag (CH, RATE, SIDX, CLR, REACQ, TRACK used)
+``s_tag``         86      Slot tag (CH, RATE, SIDX, CLR, REACQ, TRACK used)
 ``s_line_i``      10      Decimator output, I
 ``s_line_q``      10      Decimator output, Q
 ``s_lag_valid``   1       Lagged samples from the filter array, 2 clocks
@@ -539,10 +549,10 @@ Port              Width   Meaning
 ``m_est_settle``  1       State SETTLE
 ================  ======  =================================================
 
-The filter array drives ``s_lag_valid`` and the three lagged samples from the
-line row it reads for the sample. At a sample whose tag clears the channel
-they read as zero, as in the filters. The estimator no longer reads the side
-band.
+The filter array drives them on its ports ``m_lag_valid``, ``m_lag1``,
+``m_lag4`` and ``m_lag16``, from the line row it reads for the sample. At a
+sample whose tag clears the channel they read as zero, as in the filters.
+The estimator no longer reads the side band.
 
 The FLL and timing unit writes a correction of zero for every sample with
 ``m_est_busy``, so the frequency word keeps its value while the estimator

@@ -2,7 +2,7 @@
 // mtk_freq_cordic.v : normalising vectoring CORDIC of the carrier estimate
 // ============================================================================
 module mtk_freq_cordic #(
-    parameter Z_W = 39
+    parameter Z_W = 24
 ) (
     input  wire           clk,
     input  wire [Z_W-1:0] z_re,
@@ -11,12 +11,12 @@ module mtk_freq_cordic #(
     input  wire           scale_en,
     input  wire           start_en,
     input  wire           resume_en,
-    input  wire [   17:0] resume_x,
+    input  wire [   16:0] resume_x,
     input  wire [   17:0] resume_y,
     input  wire [   19:0] resume_angle,
     input  wire           step_en,
     input  wire [    3:0] step_index,
-    output wire [   17:0] x,
+    output wire [   16:0] x,
     output wire [   17:0] y,
     output wire [   19:0] angle
 );
@@ -26,15 +26,18 @@ module mtk_freq_cordic #(
   // ==========================================================================
   localparam NORM_W = 16;
   localparam DATA_W = 18;
+  localparam X_W = DATA_W - 1;
   localparam ANGLE_W = 20;
   localparam SHIFT_W = $clog2(Z_W);
-  localparam [ANGLE_W-1:0] QUARTER = 20'sd262144;
+  localparam [ANGLE_W-1:0] QUARTER = 20'd262144;
+  localparam [SHIFT_W-1:0] TOP_SHIFT = Z_W - 2;
 
   // ==========================================================================
   // Leading sign position of both components
   // ==========================================================================
-  reg [SHIFT_W-1:0] lead;
-  integer k;
+  // Without a bit that differs from the sign the shift is Z_W - 2
+  reg     [SHIFT_W-1:0] lead;
+  integer               k;
 
   always @(*) begin
     lead = {SHIFT_W{1'b0}};
@@ -45,19 +48,17 @@ module mtk_freq_cordic #(
     end
   end
 
-  // Left shift that puts the leading bit just below the sign of NORM_W bits
   reg [SHIFT_W-1:0] shift_reg;
 
   always @(posedge clk) begin
     if (norm_en) begin
-      shift_reg <= (Z_W - 2) - lead;
+      shift_reg <= TOP_SHIFT - lead;
     end
   end
 
   // ==========================================================================
-  // Scaled vector
+  // Scaled vector, top NORM_W bits
   // ==========================================================================
-  // The bits below the top NORM_W are dropped
   /* verilator lint_off UNUSEDSIGNAL */
   wire [   Z_W-1:0] re_shifted = z_re << shift_reg;
   wire [   Z_W-1:0] im_shifted = z_im << shift_reg;
@@ -76,7 +77,7 @@ module mtk_freq_cordic #(
   wire signed [ DATA_W-1:0] norm_im = {{(DATA_W - NORM_W) {norm_im_reg[NORM_W-1]}}, norm_im_reg};
 
   // ==========================================================================
-  // Quarter-turn pre-rotation into the right half plane
+  // Quarter turn into the right half plane
   // ==========================================================================
   reg signed  [ DATA_W-1:0] start_x;
   reg signed  [ DATA_W-1:0] start_y;
@@ -100,7 +101,7 @@ module mtk_freq_cordic #(
   end
 
   // ==========================================================================
-  // Arctangent table, units of 2^-19 half turn
+  // Arctangents, units of pi 2^-19
   // ==========================================================================
   function [ANGLE_W-1:0] arctangent;
     input [3:0] index;
@@ -129,20 +130,16 @@ module mtk_freq_cordic #(
   // ==========================================================================
   // One vectoring iteration per cycle
   // ==========================================================================
-  reg signed [DATA_W-1:0] x_reg;
-  reg signed [DATA_W-1:0] y_reg;
-  reg [ANGLE_W-1:0] angle_reg;
+  // x never goes negative after the quarter turn, so the row keeps it
+  // without its sign bit.
+  reg signed  [ DATA_W-1:0] x_reg;
+  reg signed  [ DATA_W-1:0] y_reg;
+  reg         [ANGLE_W-1:0] angle_reg;
 
-  wire down = !y_reg[DATA_W-1];
-  wire signed [DATA_W-1:0] x_shift = x_reg >>> step_index;
-  wire signed [DATA_W-1:0] y_shift = y_reg >>> step_index;
-  wire signed [DATA_W-1:0] x_step = down ? x_reg + y_shift : x_reg - y_shift;
-  wire signed [DATA_W-1:0] y_step = down ? y_reg - x_shift : y_reg + x_shift;
-  wire [ANGLE_W-1:0] angle_step = down ? angle_reg + arctangent(
-      step_index
-  ) : angle_reg - arctangent(
-      step_index
-  );
+  wire                      down = !y_reg[DATA_W-1];
+  wire signed [ DATA_W-1:0] x_shift = x_reg >>> step_index;
+  wire signed [ DATA_W-1:0] y_shift = y_reg >>> step_index;
+  wire        [ANGLE_W-1:0] atan_step = arctangent(step_index);
 
   always @(posedge clk) begin
     if (start_en) begin
@@ -150,17 +147,17 @@ module mtk_freq_cordic #(
       y_reg     <= start_y;
       angle_reg <= start_angle;
     end else if (resume_en) begin
-      x_reg     <= resume_x;
+      x_reg     <= {1'b0, resume_x};
       y_reg     <= resume_y;
       angle_reg <= resume_angle;
     end else if (step_en) begin
-      x_reg     <= x_step;
-      y_reg     <= y_step;
-      angle_reg <= angle_step;
+      x_reg     <= down ? x_reg + y_shift : x_reg - y_shift;
+      y_reg     <= down ? y_reg - x_shift : y_reg + x_shift;
+      angle_reg <= down ? angle_reg + atan_step : angle_reg - atan_step;
     end
   end
 
-  assign x     = x_reg;
+  assign x     = x_reg[X_W-1:0];
   assign y     = y_reg;
   assign angle = angle_reg;
 

@@ -1,83 +1,88 @@
 // ============================================================================
-// mtk_freq_est.v : feed-forward carrier offset estimate per burst
+// mtk_freq_est.v : feed-forward carrier and timing estimate
 // ============================================================================
 `include "mtk_defs.vh"
 
 module mtk_freq_est #(
-    parameter NUM_CHANNELS = 128,
-    parameter DELAY        = 8,
-    parameter WINDOW       = 64,
-    parameter SETTLE       = 24,
-    parameter EST_W        = `MTK_EST_W
+    parameter NUM_CHANNELS = 128
 ) (
-    input  wire                   clk,
-    input  wire                   rst_n,
-    input  wire                   s_valid,
-    input  wire [ `MTK_TAG_W-1:0] s_tag,
-    input  wire [`MTK_SIDE_W-1:0] s_side,
-    input  wire [`MTK_LINE_W-1:0] s_line_i,
-    input  wire [`MTK_LINE_W-1:0] s_line_q,
-    output wire                   m_valid,
-    output wire                   m_est_valid,
-    output wire [      EST_W-1:0] m_est_freq,
-    output wire                   m_est_busy,
-    output wire                   m_est_settle
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        s_valid,
+    // Only CH, RATE, SIDX, CLR, REACQ and TRACK are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [      `MTK_TAG_W-1:0] s_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [     `MTK_LINE_W-1:0] s_line_i,
+    input  wire [     `MTK_LINE_W-1:0] s_line_q,
+    input  wire                        s_lag_valid,
+    input  wire [   2*`MTK_LINE_W-1:0] s_lag1,
+    input  wire [   2*`MTK_LINE_W-1:0] s_lag4,
+    input  wire [   2*`MTK_LINE_W-1:0] s_lag16,
+    output wire                        m_valid,
+    output wire                        m_est_valid,
+    output wire [      `MTK_EST_W-1:0] m_est_freq,
+    output wire [`MTK_EST_THETA_W-1:0] m_est_theta,
+    output wire                        m_est_busy,
+    output wire                        m_est_settle
 );
 
   // ==========================================================================
-  // Widths and bank row
+  // Widths
   // ==========================================================================
   localparam CH_W = `MTK_CH_W;
   localparam X_W = `MTK_LINE_W;
-  localparam MULT_W = 16;
-  localparam PROD_W = 2 * MULT_W;
-  localparam Y_W = 16;
-  localparam SQUARE_SUM_W = 39;
-  localparam SQUARE_TERM_W = 33;
-  localparam LAG_SUM_W = 27;
-  localparam LAG_TERM_W = 21;
-  localparam POWER_SUM_W = 26;
+  localparam PROD_W = 2 * X_W;
+  localparam TERM_W = 21;
   localparam POWER_TERM_W = 20;
-  localparam DATA_W = 18;
+  localparam SUM_W = 24;
+  localparam POWER_W = 23;
+  localparam COUNT_W = 5;
+  localparam STATE_W = 2;
+  localparam STEP_W = 5;
+  localparam ABS_W = SUM_W;
+  localparam MAG_W = ABS_W + 1;
+  localparam LIMIT_W = MAG_W + 4;
+  localparam CORDIC_X_W = 17;
+  localparam CORDIC_Y_W = 18;
   localparam ANGLE_W = 20;
-  localparam ENGINE_W = 2 * DATA_W + ANGLE_W;
-  localparam MODE_W = 3;
-  localparam COUNT_W = 7;
-  localparam LAST_STAGE = 18;
-  localparam RESULT_STAGE = 11;
-  localparam WRITE_STAGE = 10;
-  localparam HISTORY = 8;
+  localparam OFFSET_W = 23;
+  localparam EST_W = `MTK_EST_W;
+  localparam THETA_W = `MTK_EST_THETA_W;
+  localparam LAST_STAGE = 17;
+  localparam WRITE_STAGE = 14;
 
-  localparam MODE_LSB = 0;
-  localparam COUNT_LSB = MODE_LSB + MODE_W;
-  localparam HIST_LSB = COUNT_LSB + COUNT_W;
-  localparam HIST_W = 2 * HISTORY * X_W;
-  localparam YPREV_LSB = HIST_LSB + HIST_W;
-  localparam SUMS_LSB = YPREV_LSB + 2 * Y_W;
-  localparam SUMS_W = 2 * SQUARE_SUM_W + 4 * LAG_SUM_W;
-  localparam POWER_LSB = SUMS_LSB + SUMS_W;
-  localparam SQUELCH_BIT = POWER_LSB + POWER_SUM_W;
-  localparam COHERENT_BIT = SQUELCH_BIT + 1;
-  localparam STATE_W = COHERENT_BIT + 1;
+  // ==========================================================================
+  // Bank row
+  // ==========================================================================
+  // Sums C1, C4, C16 and T, then P, count, state and step. In SOLVE the
+  // four CORDIC states take the place of the sums, P and count.
+  localparam SUMS = 4;
+  localparam SUM_C1 = 0;
+  localparam SUM_C4 = 1;
+  localparam SUM_C16 = 2;
+  localparam SUM_T = 3;
+  localparam SUMS_W = 2 * SUM_W * SUMS;
+  localparam POWER_LSB = SUMS_W;
+  localparam COUNT_LSB = POWER_LSB + POWER_W;
+  localparam STATE_LSB = COUNT_LSB + COUNT_W;
+  localparam STEP_LSB = STATE_LSB + STATE_W;
+  localparam ROW_W = STEP_LSB + STEP_W;
+  localparam FIELDS_W = STATE_LSB;
+  localparam ENGINE_W = CORDIC_X_W + CORDIC_Y_W + ANGLE_W;
 
-  // Between the two passes the three CORDIC states replace the sums
-  localparam SQUARE_ENGINE_LSB = SUMS_LSB;
-  localparam LAG4_ENGINE_LSB = SQUARE_ENGINE_LSB + ENGINE_W;
-  localparam LAG8_ENGINE_LSB = LAG4_ENGINE_LSB + ENGINE_W;
+  // ==========================================================================
+  // States and counts
+  // ==========================================================================
+  localparam [STATE_W-1:0] STATE_WAIT = 2'd0;
+  localparam [STATE_W-1:0] STATE_SOLVE = 2'd1;
+  localparam [STATE_W-1:0] STATE_SETTLE = 2'd2;
+  localparam [STATE_W-1:0] STATE_IDLE = 2'd3;
 
-  localparam [MODE_W-1:0] MODE_IDLE = 3'd0;
-  localparam [MODE_W-1:0] MODE_WAIT = 3'd1;
-  localparam [MODE_W-1:0] MODE_OPEN = 3'd2;
-  localparam [MODE_W-1:0] MODE_SOLVE = 3'd3;
-  localparam [MODE_W-1:0] MODE_FINISH = 3'd4;
-  localparam [MODE_W-1:0] MODE_SOLVE_MORE = 3'd5;
-  localparam [MODE_W-1:0] MODE_SETTLE = 3'd6;
-
-  localparam [COUNT_W-1:0] LAST_POSITION = DELAY + WINDOW - 1;
-  localparam [COUNT_W-1:0] LAST_SETTLE = SETTLE - 1;
-  localparam [COUNT_W-1:0] FIRST_SUM = DELAY;
-  localparam [COUNT_W-1:0] SECOND_SUM = DELAY + 1;
-  localparam BLOCK_W = 4;
+  localparam [COUNT_W-1:0] COUNT_MAX = 5'd31;
+  localparam [COUNT_W-1:0] EST_COUNT = 5'd24;
+  localparam [STEP_W-1:0] SOLVE_LAST = 5'd2;
+  localparam [STEP_W-1:0] SETTLE_LAST = 5'd19;
 
   // ==========================================================================
   // Slot sequence
@@ -94,38 +99,56 @@ module mtk_freq_est #(
   end
 
   // ==========================================================================
-  // Input capture
+  // Sample and lagged samples
   // ==========================================================================
-  // Only the channel, the rate, the mode flags and SQ are used here
+  // T and theta0 take SIDX modulo 4
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [ `MTK_TAG_W-1:0] tag_reg;
-  reg [`MTK_SIDE_W-1:0] side_reg;
+  wire [`MTK_SIDX_W-1:0] s_sidx = s_tag[`MTK_TAG_SIDX];
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [        X_W-1:0] line_i_reg;
-  reg [        X_W-1:0] line_q_reg;
+
+  reg  [       CH_W-1:0] channel_reg;
+  reg  [`MTK_RATE_W-1:0] rate_reg;
+  reg  [            1:0] phase_reg;
+  reg                    clear_reg;
+  reg                    reacquire_reg;
+  reg                    track_reg;
+  reg  [        X_W-1:0] x_i_reg;
+  reg  [        X_W-1:0] x_q_reg;
 
   always @(posedge clk) begin
     if (s_valid) begin
-      tag_reg    <= s_tag;
-      side_reg   <= s_side;
-      line_i_reg <= s_line_i;
-      line_q_reg <= s_line_q;
+      channel_reg   <= s_tag[`MTK_TAG_CH];
+      rate_reg      <= s_tag[`MTK_TAG_RATE];
+      phase_reg     <= s_sidx[1:0];
+      clear_reg     <= s_tag[`MTK_TAG_CLR];
+      reacquire_reg <= s_tag[`MTK_TAG_REACQ];
+      track_reg     <= s_tag[`MTK_TAG_TRACK];
+      x_i_reg       <= s_line_i;
+      x_q_reg       <= s_line_q;
     end
   end
 
-  wire [   CH_W-1:0] channel = tag_reg[`MTK_TAG_CH];
-  wire               track = tag_reg[`MTK_TAG_TRACK];
-  wire               squelch_open = side_reg[`MTK_SIDE_SQ];
+  reg [PROD_W-1:0] lag1_reg;
+  reg [PROD_W-1:0] lag4_reg;
+  reg [PROD_W-1:0] lag16_reg;
+
+  always @(posedge clk) begin
+    if (s_lag_valid) begin
+      lag1_reg  <= s_lag1;
+      lag4_reg  <= s_lag4;
+      lag16_reg <= s_lag16;
+    end
+  end
 
   // ==========================================================================
   // Estimate bank
   // ==========================================================================
-  wire [STATE_W-1:0] bank_rd_data;
-  wire [STATE_W-1:0] bank_wr_data;
+  wire [ROW_W-1:0] bank_rd_data;
+  wire [ROW_W-1:0] bank_wr_data;
 
   mtk_ctx_bank #(
       .DEPTH (NUM_CHANNELS),
-      .WIDTH (STATE_W),
+      .WIDTH (ROW_W),
       .ADDR_W(CH_W)
   ) u_estimate_bank (
       .clk    (clk),
@@ -134,206 +157,87 @@ module mtk_freq_est #(
       .rd_addr(s_tag[`MTK_TAG_CH]),
       .rd_data(bank_rd_data),
       .wr_en  (stage[WRITE_STAGE]),
-      .wr_addr(channel),
+      .wr_addr(channel_reg),
       .wr_data(bank_wr_data)
   );
 
-  // A clear, a reacquire or the opening squelch arms the channel with empty
-  // history and sums
-  wire               squelch_rise = squelch_open && !bank_rd_data[SQUELCH_BIT];
-  wire               restart = tag_reg[`MTK_TAG_CLR] || tag_reg[`MTK_TAG_REACQ] || squelch_rise;
-  wire [STATE_W-1:0] row = restart ? {{(STATE_W - MODE_W) {1'b0}}, MODE_WAIT} : bank_rd_data;
-  wire [ MODE_W-1:0] mode = row[MODE_LSB+:MODE_W];
-  wire [COUNT_W-1:0] count = row[COUNT_LSB+:COUNT_W];
-  wire               coherent = row[COHERENT_BIT];
+  // A clear restarts the channel, and so does a reacquire once the channel
+  // has left WAIT. TRACK holds it in IDLE.
+  wire [STATE_W-1:0] state_read = bank_rd_data[STATE_LSB+:STATE_W];
+  wire restart = clear_reg || (reacquire_reg && state_read != STATE_WAIT);
 
-  // ==========================================================================
-  // Window control
-  // ==========================================================================
-  reg  [COUNT_W-1:0] position;
-  reg  [ MODE_W-1:0] mode_next;
-  reg  [COUNT_W-1:0] count_next;
-  reg                accumulate;
-  reg                fresh;
-  reg                block_check;
-
-  always @(*) begin
-    position    = count;
-    mode_next   = mode;
-    count_next  = count;
-    accumulate  = 1'b0;
-    fresh       = 1'b0;
-    block_check = 1'b0;
-    if (track) begin
-      mode_next = MODE_IDLE;
-    end else begin
-      case (mode)
-        MODE_WAIT, MODE_OPEN: begin
-          if (mode == MODE_WAIT) begin
-            position = {COUNT_W{1'b0}};
-          end
-          if (mode == MODE_OPEN || squelch_open) begin
-            mode_next = (position == LAST_POSITION) ? MODE_SOLVE : MODE_OPEN;
-            count_next = position + 1'b1;
-            accumulate = (position >= DELAY);
-            fresh = (position == DELAY);
-            block_check = (position > FIRST_SUM) &&
-                (position[BLOCK_W-1:0] == FIRST_SUM[BLOCK_W-1:0]);
-          end
-        end
-        MODE_SOLVE:      mode_next = MODE_SOLVE_MORE;
-        MODE_SOLVE_MORE: mode_next = MODE_FINISH;
-        // A window that fails the coherence test is followed at once by
-        // another. The history runs on, so it starts at the first sum.
-        MODE_FINISH: begin
-          if (coherent) begin
-            mode_next  = MODE_SETTLE;
-            count_next = {COUNT_W{1'b0}};
-          end else begin
-            mode_next  = MODE_OPEN;
-            count_next = DELAY;
-          end
-        end
-        // The filters still hold samples from before the estimate
-        MODE_SETTLE: begin
-          mode_next  = (count == LAST_SETTLE) ? MODE_IDLE : MODE_SETTLE;
-          count_next = count + 1'b1;
-        end
-        default:         mode_next = MODE_IDLE;
-      endcase
-    end
-  end
-
-  wire busy = !track && (mode == MODE_WAIT || mode == MODE_OPEN || mode == MODE_SOLVE ||
-      mode == MODE_SOLVE_MORE || (mode == MODE_FINISH && !coherent) || mode == MODE_SETTLE);
-  wire first_pass = !track && (mode == MODE_SOLVE);
-  wire middle_pass = !track && (mode == MODE_SOLVE_MORE);
-  wire last_pass = !track && (mode == MODE_FINISH);
-  wire estimate_due = last_pass && coherent;
-  wire settle = !track && (mode == MODE_SETTLE);
-
-  reg [STATE_W-1:HIST_LSB] row_reg;
-  reg [MODE_W-1:0] mode_next_reg;
-  reg [COUNT_W-1:0] count_next_reg;
-  reg accumulate_reg;
-  reg fresh_reg;
-  reg block_check_reg;
-  reg busy_reg;
-  reg estimate_due_reg;
-  reg settle_reg;
-  reg first_pass_reg;
-  reg middle_pass_reg;
-  reg last_pass_reg;
+  reg [FIELDS_W-1:0] fields_reg;
+  reg restart_reg;
+  reg [STATE_W-1:0] state_reg;
+  reg [STEP_W-1:0] step_reg;
 
   always @(posedge clk) begin
     if (stage[1]) begin
-      row_reg          <= row[STATE_W-1:HIST_LSB];
-      mode_next_reg    <= mode_next;
-      count_next_reg   <= count_next;
-      accumulate_reg   <= accumulate;
-      fresh_reg        <= fresh;
-      block_check_reg  <= block_check;
-      busy_reg         <= busy;
-      estimate_due_reg <= estimate_due;
-      settle_reg       <= settle;
-      first_pass_reg   <= first_pass;
-      middle_pass_reg  <= middle_pass;
-      last_pass_reg    <= last_pass;
+      fields_reg  <= bank_rd_data[FIELDS_W-1:0];
+      restart_reg <= restart;
+      state_reg   <= track_reg ? STATE_IDLE : restart ? STATE_WAIT : state_read;
+      step_reg    <= restart ? {STEP_W{1'b0}} : bank_rd_data[STEP_LSB+:STEP_W];
     end
   end
 
-  // ==========================================================================
-  // Row fields
-  // ==========================================================================
-  localparam EXT_W = MULT_W - X_W;
-
-  function [MULT_W-1:0] widen;
-    input [X_W-1:0] value;
-    begin
-      widen = {{EXT_W{value[X_W-1]}}, value};
-    end
-  endfunction
-
-  wire signed [MULT_W-1:0] x_i = widen(line_i_reg);
-  wire signed [MULT_W-1:0] x_q = widen(line_q_reg);
-  wire signed [MULT_W-1:0] lag4_i = widen(row_reg[HIST_LSB+6*X_W+:X_W]);
-  wire signed [MULT_W-1:0] lag4_q = widen(row_reg[HIST_LSB+7*X_W+:X_W]);
-  wire signed [MULT_W-1:0] lag8_i = widen(row_reg[HIST_LSB+14*X_W+:X_W]);
-  wire signed [MULT_W-1:0] lag8_q = widen(row_reg[HIST_LSB+15*X_W+:X_W]);
-  wire signed [Y_W-1:0] y_prev_re = row_reg[YPREV_LSB+:Y_W];
-  wire signed [Y_W-1:0] y_prev_im = row_reg[YPREV_LSB+Y_W+:Y_W];
-
-  localparam SQUARE_SUM_LSB = SUMS_LSB;
-  localparam LAG4_SUM_LSB = SQUARE_SUM_LSB + 2 * SQUARE_SUM_W;
-  localparam LAG8_SUM_LSB = LAG4_SUM_LSB + 2 * LAG_SUM_W;
-
-  wire [SQUARE_SUM_W-1:0] square_sum_re = row_reg[SQUARE_SUM_LSB+:SQUARE_SUM_W];
-  wire [SQUARE_SUM_W-1:0] square_sum_im = row_reg[SQUARE_SUM_LSB+SQUARE_SUM_W+:SQUARE_SUM_W];
-  wire [LAG_SUM_W-1:0] lag4_sum_re = row_reg[LAG4_SUM_LSB+:LAG_SUM_W];
-  wire [LAG_SUM_W-1:0] lag4_sum_im = row_reg[LAG4_SUM_LSB+LAG_SUM_W+:LAG_SUM_W];
-  wire [LAG_SUM_W-1:0] lag8_sum_re = row_reg[LAG8_SUM_LSB+:LAG_SUM_W];
-  wire [LAG_SUM_W-1:0] lag8_sum_im = row_reg[LAG8_SUM_LSB+LAG_SUM_W+:LAG_SUM_W];
-  wire [POWER_SUM_W-1:0] power_sum = row_reg[POWER_LSB+:POWER_SUM_W];
+  wire waiting = state_reg == STATE_WAIT;
+  wire solving = state_reg == STATE_SOLVE;
+  wire settling = state_reg == STATE_SETTLE;
+  wire solve_first = solving && step_reg == 5'd0;
+  wire solve_second = solving && step_reg == 5'd1;
+  wire solve_last = solving && step_reg == SOLVE_LAST;
 
   // ==========================================================================
-  // Multiplier schedule
+  // Products
   // ==========================================================================
-  // Stage 2: square, (x_i + x_q)(x_i - x_q) and x_i x_q, lag-4 real part
-  // Stage 3: lag-8 real part, lag-4 imaginary part
-  // Stage 4: lag-8 imaginary part, power
-  // Stage 5: lag 1 of the squares
-  reg signed [MULT_W-1:0] mult_a[0:3];
-  reg signed [MULT_W-1:0] mult_b[0:3];
-  wire [PROD_W-1:0] product[0:3];
-
-  reg signed [Y_W-1:0] y_re_reg;
-  reg signed [Y_W-1:0] y_im_reg;
+  // Four multipliers: x_i and x_q times x_i and x_q at stage 1, then times
+  // the lag-1, lag-4 and lag-16 samples at stages 3, 4 and 5.
+  reg [X_W-1:0] other_i;
+  reg [X_W-1:0] other_q;
 
   always @(*) begin
-    mult_a[0] = x_i + x_q;
-    mult_b[0] = x_i - x_q;
-    mult_a[1] = x_i;
-    mult_b[1] = x_q;
-    mult_a[2] = x_i;
-    mult_b[2] = lag4_i;
-    mult_a[3] = x_q;
-    mult_b[3] = lag4_q;
-    if (stage[3]) begin
-      mult_a[0] = x_i;
-      mult_b[0] = lag8_i;
-      mult_a[1] = x_q;
-      mult_b[1] = lag8_q;
-      mult_a[2] = x_q;
-      mult_b[2] = lag4_i;
-      mult_a[3] = x_i;
-      mult_b[3] = lag4_q;
-    end else if (stage[4]) begin
-      mult_a[0] = x_q;
-      mult_b[0] = lag8_i;
-      mult_a[1] = x_i;
-      mult_b[1] = lag8_q;
-      mult_a[2] = x_i;
-      mult_b[2] = x_i;
-      mult_a[3] = x_q;
-      mult_b[3] = x_q;
-    end else if (stage[5]) begin
-      mult_a[0] = y_re_reg;
-      mult_b[0] = y_prev_re;
-      mult_a[1] = y_im_reg;
-      mult_b[1] = y_prev_im;
-      mult_a[2] = y_im_reg;
-      mult_b[2] = y_prev_re;
-      mult_a[3] = y_re_reg;
-      mult_b[3] = y_prev_im;
-    end
+    other_i = {X_W{1'b0}};
+    other_q = {X_W{1'b0}};
+    case (1'b1)
+      stage[1]: begin
+        other_i = x_i_reg;
+        other_q = x_q_reg;
+      end
+      stage[3]: begin
+        other_i = lag1_reg[0+:X_W];
+        other_q = lag1_reg[X_W+:X_W];
+      end
+      stage[4]: begin
+        other_i = lag4_reg[0+:X_W];
+        other_q = lag4_reg[X_W+:X_W];
+      end
+      stage[5]: begin
+        other_i = lag16_reg[0+:X_W];
+        other_q = lag16_reg[X_W+:X_W];
+      end
+      default: ;
+    endcase
   end
+
+  wire [X_W-1:0] mult_a[0:3];
+  wire [X_W-1:0] mult_b[0:3];
+  wire [PROD_W-1:0] product[0:3];
+
+  assign mult_a[0] = x_i_reg;
+  assign mult_b[0] = other_i;
+  assign mult_a[1] = x_q_reg;
+  assign mult_b[1] = other_q;
+  assign mult_a[2] = x_q_reg;
+  assign mult_b[2] = other_i;
+  assign mult_a[3] = x_i_reg;
+  assign mult_b[3] = other_q;
 
   genvar m;
   generate
     for (m = 0; m < 4; m = m + 1) begin : g_mult
       mtk_mult #(
-          .A_W(MULT_W),
-          .B_W(MULT_W)
+          .A_W(X_W),
+          .B_W(X_W)
       ) u_mult (
           .clk(clk),
           .a  (mult_a[m]),
@@ -343,403 +247,380 @@ module mtk_freq_est #(
     end
   endgenerate
 
-  wire signed [PROD_W-1:0] p0 = product[0];
-  wire signed [PROD_W-1:0] p1 = product[1];
-  wire signed [PROD_W-1:0] p2 = product[2];
-  wire signed [PROD_W-1:0] p3 = product[3];
-
-  // ==========================================================================
-  // Square, scaled by 2^-4 with rounding
-  // ==========================================================================
-  // The magnitudes stay below 2^15, so the square needs no saturation.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [PROD_W-1:0] square_re_round = p0 + 32'sd8;
-  wire signed [PROD_W-1:0] square_im_round = p1 + 32'sd4;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always @(posedge clk) begin
-    if (stage[4]) begin
-      y_re_reg <= square_re_round[4+:Y_W];
-      y_im_reg <= square_im_round[3+:Y_W];
-    end
-  end
-
-  // ==========================================================================
-  // Lag terms
-  // ==========================================================================
-  // The products of 10-bit samples fit 19 bits and their sums 21, so the
-  // low product bits are added modulo 2^21.
-  reg [LAG_TERM_W-1:0] lag4_term_re_reg;
-  reg [LAG_TERM_W-1:0] lag4_term_im_reg;
-  reg [LAG_TERM_W-1:0] lag8_term_re_reg;
-  reg [LAG_TERM_W-1:0] lag8_term_im_reg;
-  reg [SQUARE_TERM_W-1:0] square_term_re_reg;
-  reg [SQUARE_TERM_W-1:0] square_term_im_reg;
-  reg [POWER_TERM_W-1:0] power_term_reg;
-
-  always @(posedge clk) begin
-    if (stage[4]) begin
-      lag4_term_re_reg <= p2[LAG_TERM_W-1:0] + p3[LAG_TERM_W-1:0];
-    end
-    if (stage[5]) begin
-      lag4_term_im_reg <= p2[LAG_TERM_W-1:0] - p3[LAG_TERM_W-1:0];
-      lag8_term_re_reg <= p0[LAG_TERM_W-1:0] + p1[LAG_TERM_W-1:0];
-    end
-    if (stage[6]) begin
-      lag8_term_im_reg <= p0[LAG_TERM_W-1:0] - p1[LAG_TERM_W-1:0];
-      power_term_reg   <= p2[POWER_TERM_W-1:0] + p3[POWER_TERM_W-1:0];
-    end
-    if (stage[7]) begin
-      square_term_re_reg <= {p0[PROD_W-1], p0} + {p1[PROD_W-1], p1};
-      square_term_im_reg <= {p2[PROD_W-1], p2} - {p3[PROD_W-1], p3};
-    end
-  end
-
-  // ==========================================================================
-  // Window sums
-  // ==========================================================================
-  // Every 16 samples the sums so far are tested, and a window that fails
-  // starts again with the current sample. The verdict is ready at stage 6.
-  reg  coherent_reg;
-  wire block_restart = block_check_reg && !coherent_reg;
-  wire fresh_now = fresh_reg || block_restart;
-
-  function [LAG_SUM_W-1:0] lag_add;
-    input [LAG_SUM_W-1:0] sum;
-    input [LAG_TERM_W-1:0] term;
-    input enable;
+  function [TERM_W-1:0] widen_product;
+    input [PROD_W-1:0] value;
     begin
-      lag_add = (fresh_now ? {LAG_SUM_W{1'b0}} : sum) +
-          (enable ? {{(LAG_SUM_W - LAG_TERM_W) {term[LAG_TERM_W-1]}}, term} : {LAG_SUM_W{1'b0}});
+      widen_product = {{(TERM_W - PROD_W) {value[PROD_W-1]}}, value};
     end
   endfunction
 
-  localparam LOW_W = 20;
-  localparam HIGH_W = SQUARE_SUM_W - LOW_W;
-
-  wire [SQUARE_SUM_W-1:0] square_add_re = accumulate_reg ? {
-    {(SQUARE_SUM_W - SQUARE_TERM_W) {square_term_re_reg[SQUARE_TERM_W-1]}}, square_term_re_reg
-  } : {SQUARE_SUM_W{1'b0}};
-  wire [SQUARE_SUM_W-1:0] square_add_im = accumulate_reg ? {
-    {(SQUARE_SUM_W - SQUARE_TERM_W) {square_term_im_reg[SQUARE_TERM_W-1]}}, square_term_im_reg
-  } : {SQUARE_SUM_W{1'b0}};
-
-  // The first summed position of a window starts from zero
-  wire [SQUARE_SUM_W-1:0] square_base_re = fresh_now ? {SQUARE_SUM_W{1'b0}} : square_sum_re;
-  wire [SQUARE_SUM_W-1:0] square_base_im = fresh_now ? {SQUARE_SUM_W{1'b0}} : square_sum_im;
-  wire [POWER_SUM_W-1:0] power_base = fresh_now ? {POWER_SUM_W{1'b0}} : power_sum;
-
-  reg [LAG_SUM_W-1:0] lag4_re_reg;
-  reg [LAG_SUM_W-1:0] lag4_im_reg;
-  reg [LAG_SUM_W-1:0] lag8_re_reg;
-  reg [LAG_SUM_W-1:0] lag8_im_reg;
-  reg [SQUARE_SUM_W-1:0] square_re_reg;
-  reg [SQUARE_SUM_W-1:0] square_im_reg;
-  reg [POWER_SUM_W-1:0] power_reg;
-  reg square_carry_re_reg;
-  reg square_carry_im_reg;
+  // Real and imaginary part of x(n) conj(lag), or the power at stage 3
+  reg [TERM_W-1:0] term_re_reg;
+  reg [TERM_W-1:0] term_im_reg;
 
   always @(posedge clk) begin
+    term_re_reg <= widen_product(product[0]) + widen_product(product[1]);
+    term_im_reg <= widen_product(product[2]) - widen_product(product[3]);
+  end
+
+  // ==========================================================================
+  // Leaky sums
+  // ==========================================================================
+  // S' = S + t - floor(S / 16). The leak is taken from the row at stage 2,
+  // and the term is added when it arrives: P at stage 4, T at 5, C1, C4 and
+  // C16 at 6, 7 and 8.
+  function [SUM_W-1:0] leak;
+    input [SUM_W-1:0] value;
+    begin
+      leak = value - {{4{value[SUM_W-1]}}, value[SUM_W-1:4]};
+    end
+  endfunction
+
+  function [SUM_W-1:0] widen_term;
+    input [TERM_W-1:0] value;
+    begin
+      widen_term = {{(SUM_W - TERM_W) {value[TERM_W-1]}}, value};
+    end
+  endfunction
+
+  reg [SUM_W-1:0] leak_reg[0:2*SUMS-1];
+  reg [POWER_W-1:0] power_leak_reg;
+  reg [COUNT_W-1:0] count_next_reg;
+
+  wire [COUNT_W-1:0] count_read = restart_reg ? {COUNT_W{1'b0}} : fields_reg[COUNT_LSB+:COUNT_W];
+  wire [POWER_W-1:0] power_read = fields_reg[POWER_LSB+:POWER_W];
+
+  integer s;
+
+  always @(posedge clk) begin
+    if (stage[2]) begin
+      for (s = 0; s < 2 * SUMS; s = s + 1) begin
+        leak_reg[s] <= restart_reg ? {SUM_W{1'b0}} : leak(fields_reg[s*SUM_W+:SUM_W]);
+      end
+      power_leak_reg <= restart_reg ? {POWER_W{1'b0}} :
+          power_read - {4'b0000, power_read[POWER_W-1:4]};
+      count_next_reg <= (count_read == COUNT_MAX) ? COUNT_MAX : count_read + 1'b1;
+    end
+  end
+
+  // T takes the power times (-j)^n, n the SIDX of the sample modulo 4
+  wire [TERM_W-1:0] power_term = {1'b0, term_re_reg[POWER_TERM_W-1:0]};
+  reg  [TERM_W-1:0] rotated_re_reg;
+  reg  [TERM_W-1:0] rotated_im_reg;
+
+  always @(posedge clk) begin
+    if (stage[4]) begin
+      rotated_re_reg <= (phase_reg == 2'd0) ? power_term :
+          (phase_reg == 2'd2) ? -power_term : {TERM_W{1'b0}};
+      rotated_im_reg <= (phase_reg == 2'd3) ? power_term :
+          (phase_reg == 2'd1) ? -power_term : {TERM_W{1'b0}};
+    end
+  end
+
+  reg [SUM_W-1:0] sum_reg[0:2*SUMS-1];
+  reg [POWER_W-1:0] power_reg;
+
+  always @(posedge clk) begin
+    if (stage[4]) begin
+      power_reg <= power_leak_reg + {{(POWER_W - POWER_TERM_W) {1'b0}}, power_term[POWER_TERM_W-1:0]};
+    end
+    if (stage[5]) begin
+      sum_reg[2*SUM_T]   <= leak_reg[2*SUM_T] + widen_term(rotated_re_reg);
+      sum_reg[2*SUM_T+1] <= leak_reg[2*SUM_T+1] + widen_term(rotated_im_reg);
+    end
     if (stage[6]) begin
-      lag4_re_reg <= lag_add(lag4_sum_re, lag4_term_re_reg, accumulate_reg);
-      lag4_im_reg <= lag_add(lag4_sum_im, lag4_term_im_reg, accumulate_reg);
+      sum_reg[2*SUM_C1]   <= leak_reg[2*SUM_C1] + widen_term(term_re_reg);
+      sum_reg[2*SUM_C1+1] <= leak_reg[2*SUM_C1+1] + widen_term(term_im_reg);
     end
     if (stage[7]) begin
-      lag8_re_reg <= lag_add(lag8_sum_re, lag8_term_re_reg, accumulate_reg);
-      lag8_im_reg <= lag_add(lag8_sum_im, lag8_term_im_reg, accumulate_reg);
+      sum_reg[2*SUM_C4]   <= leak_reg[2*SUM_C4] + widen_term(term_re_reg);
+      sum_reg[2*SUM_C4+1] <= leak_reg[2*SUM_C4+1] + widen_term(term_im_reg);
     end
-    if (stage[7]) begin
-      power_reg <= power_base + (accumulate_reg ?
-          {{(POWER_SUM_W - POWER_TERM_W) {1'b0}}, power_term_reg} : {POWER_SUM_W{1'b0}});
-    end
-    // The 39-bit sums of the squares are added in two halves
     if (stage[8]) begin
-      {square_carry_re_reg, square_re_reg[LOW_W-1:0]} <=
-          {1'b0, square_base_re[LOW_W-1:0]} + {1'b0, square_add_re[LOW_W-1:0]};
-      {square_carry_im_reg, square_im_reg[LOW_W-1:0]} <=
-          {1'b0, square_base_im[LOW_W-1:0]} + {1'b0, square_add_im[LOW_W-1:0]};
-    end
-    if (stage[9]) begin
-      square_re_reg[SQUARE_SUM_W-1:LOW_W] <= square_base_re[SQUARE_SUM_W-1:LOW_W] +
-          square_add_re[SQUARE_SUM_W-1:LOW_W] + {{(HIGH_W - 1) {1'b0}}, square_carry_re_reg};
-      square_im_reg[SQUARE_SUM_W-1:LOW_W] <= square_base_im[SQUARE_SUM_W-1:LOW_W] +
-          square_add_im[SQUARE_SUM_W-1:LOW_W] + {{(HIGH_W - 1) {1'b0}}, square_carry_im_reg};
+      sum_reg[2*SUM_C16]   <= leak_reg[2*SUM_C16] + widen_term(term_re_reg);
+      sum_reg[2*SUM_C16+1] <= leak_reg[2*SUM_C16+1] + widen_term(term_im_reg);
     end
   end
 
   // ==========================================================================
-  // Coherence test of the window
+  // Coherence
   // ==========================================================================
-  // The window passes when abs(S4) >= 7/16 of the sum of abs(x)^2, and the
-  // sums of each 16-sample check when abs(S4) >= 5/16 of it, with abs(S4)
-  // taken as max + min / 2 of the absolute components.
-  localparam MAG_W = LAG_SUM_W + 1;
-  localparam COHERENCE_W = MAG_W + 4;
-
-  reg [LAG_SUM_W-1:0] abs_re_reg;
-  reg [LAG_SUM_W-1:0] abs_im_reg;
-  reg [LAG_SUM_W-1:0] larger_reg;
-  reg [LAG_SUM_W-2:0] half_smaller_reg;
-  reg [MAG_W-1:0] magnitude_reg;
-  reg [COHERENCE_W-1:0] power_limit_reg;
+  // One chain takes C4 at stage 8 and C16 a clock later: absolute values,
+  // larger and smaller, mag = larger + floor(smaller / 2), then 16 mag
+  // against 9 P.
+  reg [LIMIT_W-1:0] nine_power_reg;
 
   always @(posedge clk) begin
-    if (stage[2]) begin
-      abs_re_reg <= lag4_sum_re[LAG_SUM_W-1] ? -lag4_sum_re : lag4_sum_re;
-      abs_im_reg <= lag4_sum_im[LAG_SUM_W-1] ? -lag4_sum_im : lag4_sum_im;
-    end
-    if (stage[3]) begin
-      larger_reg <= (abs_re_reg > abs_im_reg) ? abs_re_reg : abs_im_reg;
-      half_smaller_reg <= (abs_re_reg > abs_im_reg) ? abs_im_reg[LAG_SUM_W-1:1] : abs_re_reg[LAG_SUM_W-1:1];
-      if (block_check_reg) begin
-        power_limit_reg <= {{(COHERENCE_W - POWER_SUM_W - 2) {1'b0}}, power_sum, 2'b00} +
-            {{(COHERENCE_W - POWER_SUM_W) {1'b0}}, power_sum};
-      end else begin
-        power_limit_reg <= {{(COHERENCE_W - POWER_SUM_W - 3) {1'b0}}, power_sum, 3'b000} -
-            {{(COHERENCE_W - POWER_SUM_W) {1'b0}}, power_sum};
-      end
-    end
-    if (stage[4]) begin
-      magnitude_reg <= {1'b0, larger_reg} + {2'b00, half_smaller_reg};
-    end
     if (stage[5]) begin
-      coherent_reg <= ({magnitude_reg, 4'b0000} >= power_limit_reg);
+      nine_power_reg <= {{(LIMIT_W - POWER_W - 3) {1'b0}}, power_reg, 3'b000} +
+          {{(LIMIT_W - POWER_W) {1'b0}}, power_reg};
+    end
+  end
+
+  wire [SUM_W-1:0] judged_re = stage[8] ? sum_reg[2*SUM_C4] : sum_reg[2*SUM_C16];
+  wire [SUM_W-1:0] judged_im = stage[8] ? sum_reg[2*SUM_C4+1] : sum_reg[2*SUM_C16+1];
+
+  reg [ABS_W-1:0] abs_re_reg;
+  reg [ABS_W-1:0] abs_im_reg;
+  reg [ABS_W-1:0] larger_reg;
+  reg [ABS_W-2:0] half_smaller_reg;
+  reg [MAG_W-1:0] magnitude_reg;
+  reg coherent_reg;
+  reg coherent_c4_reg;
+
+  always @(posedge clk) begin
+    abs_re_reg    <= judged_re[SUM_W-1] ? -judged_re : judged_re;
+    abs_im_reg    <= judged_im[SUM_W-1] ? -judged_im : judged_im;
+    larger_reg    <= (abs_re_reg > abs_im_reg) ? abs_re_reg : abs_im_reg;
+    half_smaller_reg <= (abs_re_reg > abs_im_reg) ? abs_im_reg[ABS_W-1:1] : abs_re_reg[ABS_W-1:1];
+    magnitude_reg <= {1'b0, larger_reg} + {2'b00, half_smaller_reg};
+    coherent_reg  <= {magnitude_reg, 4'b0000} >= nine_power_reg;
+    if (stage[12]) begin
+      coherent_c4_reg <= coherent_reg;
+    end
+  end
+
+  // ==========================================================================
+  // Next state, decided at stage 13
+  // ==========================================================================
+  reg [STATE_W-1:0] state_next;
+  reg [ STEP_W-1:0] step_next;
+
+  always @(*) begin
+    state_next = state_reg;
+    step_next  = {STEP_W{1'b0}};
+    case (state_reg)
+      STATE_WAIT: begin
+        if (count_next_reg >= EST_COUNT && coherent_c4_reg && coherent_reg) begin
+          state_next = STATE_SOLVE;
+        end
+      end
+      STATE_SOLVE: begin
+        if (step_reg == SOLVE_LAST) begin
+          state_next = STATE_SETTLE;
+        end else begin
+          step_next = step_reg + 1'b1;
+        end
+      end
+      STATE_SETTLE: begin
+        if (step_reg == SETTLE_LAST) begin
+          state_next = STATE_IDLE;
+        end else begin
+          step_next = step_reg + 1'b1;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  reg [STATE_W-1:0] state_next_reg;
+  reg [ STEP_W-1:0] step_next_reg;
+
+  always @(posedge clk) begin
+    if (stage[13]) begin
+      state_next_reg <= state_next;
+      step_next_reg  <= step_next;
     end
   end
 
   // ==========================================================================
   // Angles
   // ==========================================================================
-  // First pass: normalise (stages 2 and 3), pre-rotate (4), iterations 0
-  // to 4 (5 to 9). Middle pass: iterations 5 to 12 (2 to 9). Last pass:
-  // iterations 13 to 15 (2 to 4). The state is kept in the row in between.
-  wire norm_en = stage[2] && first_pass_reg;
-  wire scale_en = stage[3] && first_pass_reg;
-  wire start_en = stage[4] && first_pass_reg;
-  wire resume_en = stage[1] && (middle_pass || last_pass);
-  wire step_en = (first_pass_reg && (stage[5] || stage[6] || stage[7] || stage[8] || stage[9])) ||
-      (middle_pass_reg && (stage[2] || stage[3] || stage[4] || stage[5] || stage[6] ||
-                           stage[7] || stage[8] || stage[9])) ||
-      (last_pass_reg && (stage[2] || stage[3] || stage[4]));
+  // First sample of SOLVE: leading sign (stage 2), shift (3), quarter turn
+  // (4), iterations 0 to 4 (5 to 9). Second: state from the row (2),
+  // iterations 5 to 12 (3 to 10). Third: iterations 13 to 15 (3 to 5).
+  wire norm_en = stage[2] && solve_first;
+  wire scale_en = stage[3] && solve_first;
+  wire start_en = stage[4] && solve_first;
+  wire resume_en = stage[2] && solving && !solve_first;
+  wire step_en = (solve_first && (stage[5] || stage[6] || stage[7] || stage[8] || stage[9])) ||
+      (solve_second && (stage[3] || stage[4] || stage[5] || stage[6] || stage[7] ||
+                        stage[8] || stage[9] || stage[10])) ||
+      (solve_last && (stage[3] || stage[4] || stage[5]));
 
-  // The index is registered to keep its decode off the iteration
   reg [3:0] step_index_reg;
 
   always @(posedge clk) begin
-    if (stage[1]) begin
-      step_index_reg <= last_pass ? 4'd13 : middle_pass ? 4'd5 : 4'd0;
+    if (stage[2]) begin
+      step_index_reg <= solve_last ? 4'd13 : solve_second ? 4'd5 : 4'd0;
     end else if (step_en) begin
       step_index_reg <= step_index_reg + 4'd1;
     end
   end
 
-  wire [ENGINE_W-1:0] square_engine;
-  wire [ENGINE_W-1:0] lag4_engine;
-  wire [ENGINE_W-1:0] lag8_engine;
+  wire [SUMS*ENGINE_W-1:0] engines;
+  wire [ANGLE_W-1:0] angle[0:SUMS-1];
 
-  mtk_freq_cordic #(
-      .Z_W(SQUARE_SUM_W)
-  ) u_square_cordic (
-      .clk         (clk),
-      .z_re        (square_sum_re),
-      .z_im        (square_sum_im),
-      .norm_en     (norm_en),
-      .scale_en    (scale_en),
-      .start_en    (start_en),
-      .resume_en   (resume_en),
-      .resume_x    (row[SQUARE_ENGINE_LSB+:DATA_W]),
-      .resume_y    (row[SQUARE_ENGINE_LSB+DATA_W+:DATA_W]),
-      .resume_angle(row[SQUARE_ENGINE_LSB+2*DATA_W+:ANGLE_W]),
-      .step_en     (step_en),
-      .step_index  (step_index_reg),
-      .x           (square_engine[0+:DATA_W]),
-      .y           (square_engine[DATA_W+:DATA_W]),
-      .angle       (square_engine[2*DATA_W+:ANGLE_W])
-  );
+  genvar e;
+  generate
+    for (e = 0; e < SUMS; e = e + 1) begin : g_cordic
+      localparam LSB = e * ENGINE_W;
 
-  mtk_freq_cordic #(
-      .Z_W(LAG_SUM_W)
-  ) u_lag4_cordic (
-      .clk         (clk),
-      .z_re        (lag4_sum_re),
-      .z_im        (lag4_sum_im),
-      .norm_en     (norm_en),
-      .scale_en    (scale_en),
-      .start_en    (start_en),
-      .resume_en   (resume_en),
-      .resume_x    (row[LAG4_ENGINE_LSB+:DATA_W]),
-      .resume_y    (row[LAG4_ENGINE_LSB+DATA_W+:DATA_W]),
-      .resume_angle(row[LAG4_ENGINE_LSB+2*DATA_W+:ANGLE_W]),
-      .step_en     (step_en),
-      .step_index  (step_index_reg),
-      .x           (lag4_engine[0+:DATA_W]),
-      .y           (lag4_engine[DATA_W+:DATA_W]),
-      .angle       (lag4_engine[2*DATA_W+:ANGLE_W])
-  );
+      mtk_freq_cordic #(
+          .Z_W(SUM_W)
+      ) u_cordic (
+          .clk         (clk),
+          .z_re        (fields_reg[2*e*SUM_W+:SUM_W]),
+          .z_im        (fields_reg[(2*e+1)*SUM_W+:SUM_W]),
+          .norm_en     (norm_en),
+          .scale_en    (scale_en),
+          .start_en    (start_en),
+          .resume_en   (resume_en),
+          .resume_x    (fields_reg[LSB+:CORDIC_X_W]),
+          .resume_y    (fields_reg[LSB+CORDIC_X_W+:CORDIC_Y_W]),
+          .resume_angle(fields_reg[LSB+CORDIC_X_W+CORDIC_Y_W+:ANGLE_W]),
+          .step_en     (step_en),
+          .step_index  (step_index_reg),
+          .x           (engines[LSB+:CORDIC_X_W]),
+          .y           (engines[LSB+CORDIC_X_W+:CORDIC_Y_W]),
+          .angle       (engines[LSB+CORDIC_X_W+CORDIC_Y_W+:ANGLE_W])
+      );
 
-  mtk_freq_cordic #(
-      .Z_W(LAG_SUM_W)
-  ) u_lag8_cordic (
-      .clk         (clk),
-      .z_re        (lag8_sum_re),
-      .z_im        (lag8_sum_im),
-      .norm_en     (norm_en),
-      .scale_en    (scale_en),
-      .start_en    (start_en),
-      .resume_en   (resume_en),
-      .resume_x    (row[LAG8_ENGINE_LSB+:DATA_W]),
-      .resume_y    (row[LAG8_ENGINE_LSB+DATA_W+:DATA_W]),
-      .resume_angle(row[LAG8_ENGINE_LSB+2*DATA_W+:ANGLE_W]),
-      .step_en     (step_en),
-      .step_index  (step_index_reg),
-      .x           (lag8_engine[0+:DATA_W]),
-      .y           (lag8_engine[DATA_W+:DATA_W]),
-      .angle       (lag8_engine[2*DATA_W+:ANGLE_W])
-  );
-
-  wire [ANGLE_W-1:0] square_angle = square_engine[2*DATA_W+:ANGLE_W];
-  wire [ANGLE_W-1:0] lag4_angle = lag4_engine[2*DATA_W+:ANGLE_W];
-  wire [ANGLE_W-1:0] lag8_angle = lag8_engine[2*DATA_W+:ANGLE_W];
-
-  // ==========================================================================
-  // Offset from the three angles
-  // ==========================================================================
-  // Units of 2^-20 of the symbol rate. The lag-1 angle of the squares is
-  // pi f / Rs and is doubled. On the alternating preamble the lag-4 sum
-  // points half a turn away from 2 pi f / Rs, so its sign bit is flipped,
-  // and the lag-8 angle is 4 pi f / Rs, so it is halved. Each finer angle
-  // takes its whole turns from the coarser offset.
-  localparam OFFSET_W = 22;
-  localparam [OFFSET_W-1:0] HALF_LAG4 = 22'd524288;
-  localparam [OFFSET_W-1:0] HALF_LAG8 = 22'd262144;
-  localparam [OFFSET_W-1:0] TURN_LAG4 = 22'h30_0000;
-  localparam [OFFSET_W-1:0] TURN_LAG8 = 22'h38_0000;
-
-  wire [OFFSET_W-1:0] square_offset = {square_angle[ANGLE_W-1], square_angle, 1'b0};
-  wire [OFFSET_W-1:0] lag4_offset = {
-    {(OFFSET_W - ANGLE_W + 1) {~lag4_angle[ANGLE_W-1]}}, lag4_angle[ANGLE_W-2:0]
-  };
-  wire [OFFSET_W-1:0] lag8_offset = {
-    {(OFFSET_W - ANGLE_W + 1) {lag8_angle[ANGLE_W-1]}}, lag8_angle[ANGLE_W-1:1]
-  };
-
-  reg [OFFSET_W-1:0] lag4_offset_reg;
-  reg [OFFSET_W-1:0] lag8_offset_reg;
-  reg [OFFSET_W-1:0] lag4_turns_reg;
-  reg [OFFSET_W-1:0] lag4_resolved_reg;
-  reg [OFFSET_W-1:0] lag8_turns_reg;
-  reg signed [OFFSET_W-1:0] offset_reg;
-
-  wire [OFFSET_W-1:0] lag4_resolved = lag4_offset_reg + (lag4_turns_reg & TURN_LAG4);
-  wire [OFFSET_W-1:0] lag8_resolved = lag8_offset_reg + (lag8_turns_reg & TURN_LAG8);
-
-  // The offset is known modulo twice the symbol rate, so every step folds
-  // it into -Rs to Rs rather than clamping it.
-  always @(posedge clk) begin
-    if (stage[5]) begin
-      lag4_offset_reg <= lag4_offset;
-      lag8_offset_reg <= lag8_offset;
-      lag4_turns_reg  <= square_offset - lag4_offset + HALF_LAG4;
+      assign angle[e] = engines[LSB+CORDIC_X_W+CORDIC_Y_W+:ANGLE_W];
     end
+  endgenerate
+
+  // ==========================================================================
+  // Offset from the angles, units of 2^-20 Rs
+  // ==========================================================================
+  // The angles are final at stage 6 of the third sample of SOLVE.
+  //   u1  = floor(K a1 / 4),   K = 16, 21 or 23
+  //   u4  = a4 - 2^19, modulo 2^20
+  //   v4  = u4 + c20(u1 - u4 + 2^19)
+  //   u16 = floor(a16 / 4)
+  //   u   = u16 + c18(v4 - u16 + 2^17)
+  localparam PRODUCT_W = ANGLE_W + 5;
+
+  wire [PRODUCT_W-1:0] a1_wide = {{5{angle[SUM_C1][ANGLE_W-1]}}, angle[SUM_C1]};
+
+  reg [PRODUCT_W-1:0] k_high_reg;
+  reg [PRODUCT_W-1:0] k_low_reg;
+  reg [OFFSET_W-1:0] u1_reg;
+  reg [OFFSET_W-1:0] u4_reg;
+  reg [OFFSET_W-1:0] u16_reg;
+  reg [OFFSET_W-21:0] turns4_reg;
+  reg [OFFSET_W-1:0] v4_reg;
+  reg [OFFSET_W-19:0] turns16_reg;
+  reg [OFFSET_W-1:0] u_reg;
+  reg [EST_W-1:0] estimate_reg;
+  reg [THETA_W-1:0] theta_reg;
+
+  // Only the whole turns of the two differences are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PRODUCT_W-1:0] k_product = k_high_reg + k_low_reg;
+  wire [OFFSET_W-1:0] d4 = u1_reg - u4_reg + 23'd524288;
+  wire [OFFSET_W-1:0] d16 = v4_reg - u16_reg + 23'd131072;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [1:0] theta_turns = phase_reg - 2'd1 + angle[SUM_T][ANGLE_W-1-:2];
+
+  always @(posedge clk) begin
     if (stage[6]) begin
-      lag4_resolved_reg <= {lag4_resolved[OFFSET_W-2], lag4_resolved[OFFSET_W-2:0]};
+      k_high_reg <= (rate_reg == `MTK_RATE_9K6) ? a1_wide << 4 : (a1_wide << 4) + (a1_wide << 2);
+      k_low_reg <= (rate_reg == `MTK_RATE_2K4) ? a1_wide + (a1_wide << 1) :
+          (rate_reg == `MTK_RATE_4K8) ? a1_wide : {PRODUCT_W{1'b0}};
+      u4_reg <= {
+        {(OFFSET_W - ANGLE_W) {~angle[SUM_C4][ANGLE_W-1]}},
+        ~angle[SUM_C4][ANGLE_W-1],
+        angle[SUM_C4][ANGLE_W-2:0]
+      };
+      u16_reg <= {
+        {(OFFSET_W - ANGLE_W + 2) {angle[SUM_C16][ANGLE_W-1]}}, angle[SUM_C16][ANGLE_W-1:2]
+      };
+      theta_reg <= {theta_turns, angle[SUM_T][ANGLE_W-3:0], 4'b0000};
     end
     if (stage[7]) begin
-      lag8_turns_reg <= lag4_resolved_reg - lag8_offset_reg + HALF_LAG8;
+      u1_reg <= k_product[2+:OFFSET_W];
     end
     if (stage[8]) begin
-      offset_reg <= {lag8_resolved[OFFSET_W-2], lag8_resolved[OFFSET_W-2:0]};
+      turns4_reg <= d4[OFFSET_W-1:20];
+    end
+    if (stage[9]) begin
+      v4_reg <= u4_reg + {turns4_reg, 20'd0};
+    end
+    if (stage[10]) begin
+      turns16_reg <= d16[OFFSET_W-1:18];
+    end
+    if (stage[11]) begin
+      u_reg <= u16_reg + {turns16_reg, 18'd0};
+    end
+    if (stage[12]) begin
+      estimate_reg <= rounded_estimate(u_reg, rate_reg);
     end
   end
 
-  // ==========================================================================
-  // Frequency-word units, 4 fraction bits: offset / (4 D), rounded
-  // ==========================================================================
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg signed [OFFSET_W-1:0] offset_round;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always @(*) begin
-    case (tag_reg[`MTK_TAG_RATE])
-      `MTK_RATE_4K8: offset_round = (offset_reg + 22'sd4) >>> 3;
-      `MTK_RATE_2K4: offset_round = (offset_reg + 22'sd8) >>> 4;
-      default:       offset_round = (offset_reg + 22'sd2) >>> 2;
-    endcase
-  end
-
-  reg [EST_W-1:0] estimate_reg;
-
-  always @(posedge clk) begin
-    if (stage[9] && estimate_due_reg) begin
-      estimate_reg <= offset_round[EST_W-1:0];
+  // E = floor((u + 2^(s - 1)) / 2^s), s = 2 + log2(D)
+  function [EST_W-1:0] rounded_estimate;
+    input [OFFSET_W-1:0] offset;
+    input [`MTK_RATE_W-1:0] rate;
+    reg [OFFSET_W-1:0] sum;
+    begin
+      case (rate)
+        `MTK_RATE_4K8: begin
+          sum = offset + 23'd4;
+          rounded_estimate = {sum[OFFSET_W-1], sum[OFFSET_W-1:3]};
+        end
+        `MTK_RATE_2K4: begin
+          sum = offset + 23'd8;
+          rounded_estimate = {{2{sum[OFFSET_W-1]}}, sum[OFFSET_W-1:4]};
+        end
+        default: begin
+          sum = offset + 23'd2;
+          rounded_estimate = sum[OFFSET_W-1:2];
+        end
+      endcase
     end
-  end
+  endfunction
 
   // ==========================================================================
-  // Row write-back
+  // Row write-back at stage 14
   // ==========================================================================
-  wire [SUMS_W-1:0] sums = {
-    lag8_im_reg, lag8_re_reg, lag4_im_reg, lag4_re_reg, square_im_reg, square_re_reg
-  };
-  wire [SUMS_W-1:0] engines = {
-    {(SUMS_W - 3 * ENGINE_W) {1'b0}}, lag8_engine, lag4_engine, square_engine
-  };
+  wire [SUMS_W-1:0] sums_next;
 
-  // The verdict of the first pass is held until the last
-  wire coherent_write = first_pass_reg ? coherent_reg : middle_pass_reg && row_reg[COHERENT_BIT];
+  genvar t;
+  generate
+    for (t = 0; t < 2 * SUMS; t = t + 1) begin : g_sums
+      assign sums_next[t*SUM_W+:SUM_W] = sum_reg[t];
+    end
+  endgenerate
 
-  assign bank_wr_data = {
-    coherent_write,
-    squelch_open,
-    power_reg,
-    (first_pass_reg || middle_pass_reg) ? engines : sums,
-    y_im_reg,
-    y_re_reg,
-    row_reg[HIST_LSB+:HIST_W-2*X_W],
-    line_q_reg,
-    line_i_reg,
-    block_restart ? SECOND_SUM : count_next_reg,
-    mode_next_reg
-  };
+  wire [FIELDS_W-1:0] wait_fields = {count_next_reg, power_reg, sums_next};
+
+  assign bank_wr_data = {step_next_reg, state_next_reg, solving ? engines : wait_fields};
 
   // ==========================================================================
-  // Outputs
+  // Outputs at stage 18
   // ==========================================================================
-  // The result is held from RESULT_STAGE so that it leaves with the filter
-  // array outputs of the same sample.
-  reg estimate_hold_reg;
-  reg busy_hold_reg;
-  reg settle_hold_reg;
   reg m_valid_reg;
   reg m_est_valid_reg;
+  reg [EST_W-1:0] m_est_freq_reg;
+  reg [THETA_W-1:0] m_est_theta_reg;
   reg m_est_busy_reg;
   reg m_est_settle_reg;
 
-  always @(posedge clk) begin
-    if (stage[RESULT_STAGE]) begin
-      estimate_hold_reg <= estimate_due_reg;
-      busy_hold_reg     <= busy_reg;
-      settle_hold_reg   <= settle_reg;
-    end
-  end
+  wire result = stage[LAST_STAGE];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       m_valid_reg      <= 1'b0;
       m_est_valid_reg  <= 1'b0;
+      m_est_freq_reg   <= {EST_W{1'b0}};
+      m_est_theta_reg  <= {THETA_W{1'b0}};
       m_est_busy_reg   <= 1'b0;
       m_est_settle_reg <= 1'b0;
     end else begin
-      m_valid_reg      <= stage[LAST_STAGE-1];
-      m_est_valid_reg  <= stage[LAST_STAGE-1] && estimate_hold_reg;
-      m_est_busy_reg   <= stage[LAST_STAGE-1] && busy_hold_reg;
-      m_est_settle_reg <= stage[LAST_STAGE-1] && settle_hold_reg;
+      m_valid_reg      <= result;
+      m_est_valid_reg  <= result && solve_last;
+      m_est_freq_reg   <= (result && solve_last) ? estimate_reg : {EST_W{1'b0}};
+      m_est_theta_reg  <= (result && solve_last) ? theta_reg : {THETA_W{1'b0}};
+      m_est_busy_reg   <= result && (waiting || settling || (solving && !solve_last));
+      m_est_settle_reg <= result && settling;
     end
   end
 
   assign m_valid      = m_valid_reg;
   assign m_est_valid  = m_est_valid_reg;
-  assign m_est_freq   = m_est_valid_reg ? estimate_reg : {EST_W{1'b0}};
+  assign m_est_freq   = m_est_freq_reg;
+  assign m_est_theta  = m_est_theta_reg;
   assign m_est_busy   = m_est_busy_reg;
   assign m_est_settle = m_est_settle_reg;
 

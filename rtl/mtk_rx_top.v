@@ -263,6 +263,10 @@ module mtk_rx_top #(
   wire [`MTK_FILT_W-1:0]           flt_wide_b_i;
   wire [`MTK_FILT_W-1:0]           flt_wide_b_q;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire                             flt_lag_valid;
+  wire [2*`MTK_LINE_W-1:0]         flt_lag1;
+  wire [2*`MTK_LINE_W-1:0]         flt_lag4;
+  wire [2*`MTK_LINE_W-1:0]         flt_lag16;
 
   mtk_filter_array #(
       .NUM_CHANNELS(N)
@@ -286,7 +290,11 @@ module mtk_rx_top #(
       .m_wide_a_i     (flt_wide_a_i),
       .m_wide_a_q     (flt_wide_a_q),
       .m_wide_b_i     (flt_wide_b_i),
-      .m_wide_b_q     (flt_wide_b_q)
+      .m_wide_b_q     (flt_wide_b_q),
+      .m_lag_valid    (flt_lag_valid),
+      .m_lag1         (flt_lag1),
+      .m_lag4         (flt_lag4),
+      .m_lag16        (flt_lag16)
   );
 
   // ==========================================================================
@@ -309,9 +317,12 @@ module mtk_rx_top #(
       .rst_n      (rst_n),
       .s_valid    (dec_valid),
       .s_tag      (dec_tag),
-      .s_side     (dec_side),
       .s_line_i   (dec_i),
       .s_line_q   (dec_q),
+      .s_lag_valid(flt_lag_valid),
+      .s_lag1     (flt_lag1),
+      .s_lag4     (flt_lag4),
+      .s_lag16    (flt_lag16),
       .m_valid    (est_result_valid),
       .m_est_valid(est_valid),
       .m_est_freq (est_freq),
