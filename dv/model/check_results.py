@@ -8,8 +8,9 @@ received.txt holds one line per delivered frame,
     CH LEN CRC_ERR INV CLIP RATE FREQ RSSI SNR TIMESTAMP PAYLOAD_HEX
 (decimal numbers, FREQ and RSSI signed, PAYLOAD_HEX bytes in order or -)
 and one line per counter read at the end, COUNTER NAME CH VALUE.
-With --compare DIR_A DIR_B the received lines of the compare channel are
-compared bit for bit instead.
+Lines "limit CH START FIELD EXPECTED LOW HIGH" of expect.txt bound the
+measured header fields. With --compare DIR_A DIR_B the received lines of the
+compare channel are compared bit for bit instead.
 """
 
 import argparse
@@ -21,6 +22,10 @@ import numpy as np
 from scipy.special import erfc
 
 MATCH_SYMBOLS = 9.0              # received timestamp search range after sync end
+FREQ_LSB_HZ = 38400.0 / 65536.0
+SNR_LSB_DB = 0.25
+FIELD_UNITS = {"RSSI": "dBFS", "FREQ": "Hz", "SNR": "dB"}
+FLAGS = ("RATE", "LENGTH", "CRC_ERR", "INV", "CLIP")
 
 
 def q_function(x):
@@ -35,10 +40,10 @@ def read_lines(path):
 
 
 def read_expect(directory):
-    expect = {"counter": [], "absent": [], "clip": [], "inv": []}
+    expect = {"counter": [], "absent": [], "clip": [], "inv": [], "limit": []}
     for fields in read_lines(os.path.join(directory, "expect.txt")):
         key, values = fields[0], fields[1:]
-        if key in ("counter", "absent", "clip", "inv"):
+        if key in ("counter", "absent", "clip", "inv", "limit"):
             expect[key].append(values)
         else:
             expect[key] = " ".join(values)
@@ -80,6 +85,72 @@ def bit_errors(a, b):
 
 
 # ----------------------------------------------------------------------------
+# Header fields
+# ----------------------------------------------------------------------------
+
+def header_value(field, got):
+    if field == "RSSI":
+        return float(got["rssi"])
+    if field == "FREQ":
+        return got["freq"] * FREQ_LSB_HZ
+    return got["snr"] * SNR_LSB_DB
+
+
+class FieldScore:
+    """Checked and outside counts of one field, and its worst case, the one
+    furthest beyond its bound or closest to it."""
+
+    def __init__(self):
+        self.checked = 0
+        self.outside = []
+        self.unbounded = 0
+        self.worst = None
+
+    def add(self, excess, text):
+        self.checked += 1
+        if excess > 0:
+            self.outside.append(text)
+        if self.worst is None or excess > self.worst[0]:
+            self.worst = (excess, text)
+
+    def line(self, field):
+        if not self.checked:
+            extra = ", %d frames outside the specified conditions" % self.unbounded \
+                if self.unbounded else ""
+            return "header %-9s not checked%s" % (field, extra)
+        return "header %-9s %d checked, %d outside, worst %s" % (
+            field, self.checked, len(self.outside), self.worst[1])
+
+
+def score_header(frame, got, limits, scores, window):
+    """Scores the measured fields and TIMESTAMP of one delivered frame."""
+    where = "ch %d start %d" % frame["key"]
+    for field, unit in FIELD_UNITS.items():
+        bound = limits.get(frame["key"] + (field,))
+        if bound is None:
+            scores[field].unbounded += 1
+            continue
+        expected, low, high = bound
+        seen = header_value(field, got)
+        excess = max(low - seen, seen - high)
+        scale = 9600.0 / (1 << frame["rate"]) if field == "FREQ" else 1.0
+        scores[field].add(excess / scale, "%s: expected %.2f, bound %.2f to %.2f %s, seen %.2f, "
+                          "error %+.2f %s" % (where, expected, low, high, unit, seen,
+                                              seen - expected, unit))
+    low, high = window
+    symbols = (got["timestamp"] - frame["sync_end"]) / beats_per_symbol(frame["rate"])
+    centre = (low + high) / 2.0
+    scores["TIMESTAMP"].add(abs(symbols - centre) - (high - low) / 2.0,
+                            "%s: %.2f symbols after the last sync symbol, bound %.1f to %.1f"
+                            % (where, symbols, low, high))
+
+
+def score_flag(scores, field, frame, expected, seen):
+    scores[field].add(0 if expected == seen else 1, "ch %d start %d: expected %d seen %d" % (
+        frame["key"] + (expected, seen)))
+
+
+# ----------------------------------------------------------------------------
 # Scoring
 # ----------------------------------------------------------------------------
 
@@ -91,7 +162,10 @@ def check(directory):
     absent = {(int(ch), int(start)) for ch, start in expect["absent"]}
     clip = {(int(ch), int(start)): int(v) for ch, start, v in expect["clip"]}
     inv = {(int(ch), int(start)): int(v) for ch, start, v in expect["inv"]}
+    limits = {(int(ch), int(start), field): (float(e), float(lo), float(hi))
+              for ch, start, field, e, lo, hi in expect["limit"]}
     low, high = (float(x) for x in expect["timestamp_window_symbols"].split())
+    scores = {field: FieldScore() for field in list(FIELD_UNITS) + ["TIMESTAMP"] + list(FLAGS)}
     failures = []
 
     for frame in sent:
@@ -127,7 +201,19 @@ def check(directory):
         delta = got["timestamp"] - frame["sync_end"]
         if not (low * spb - 1 <= delta <= high * spb + 1):
             stamp_errors.append((frame, delta))
+        score_header(frame, got, limits, scores, (low, high))
         wrong = []
+        exact_payload = got["length"] == frame["length"] and got["payload"] == frame["payload"]
+        score_flag(scores, "RATE", frame, frame["rate"], got["rate"])
+        if criterion == "exact" or not got["crc_err"]:
+            score_flag(scores, "LENGTH", frame, frame["length"], got["length"])
+        if frame["key"] in inv and (criterion == "exact" or not got["crc_err"]):
+            score_flag(scores, "INV", frame, inv[frame["key"]], got["inv"])
+        if frame["key"] in clip:
+            score_flag(scores, "CLIP", frame, clip[frame["key"]], got["clip"])
+        if criterion == "exact" or frame["crc_ok"] == "0" or not exact_payload:
+            score_flag(scores, "CRC_ERR", frame,
+                       int(frame["crc_ok"] == "0" or not exact_payload), got["crc_err"])
         if got["rate"] != frame["rate"]:
             wrong.append("RATE")
         if frame["key"] in inv and got["inv"] != inv[frame["key"]]:
@@ -165,9 +251,8 @@ def check(directory):
         ebn0 = float(expect["ebn0_db"])
         print("  Eb/N0 %.1f dB: Q(sqrt(2 Eb/N0)) %.3e, limit %s" % (
             ebn0, q_function(math.sqrt(2 * 10 ** (ebn0 / 10))), expect["ber_limit"]))
-    if delivered:
-        freq = [f["matches"][0]["freq"] for f in delivered]
-        print("  header FREQ range %d to %d" % (min(freq), max(freq)))
+    for field, score in scores.items():
+        print("  " + score.line(field))
 
     if criterion in ("exact", "deliver"):
         for frame in missed:
@@ -178,7 +263,16 @@ def check(directory):
         failures.append("delivered though expected absent ch %d start %d" % frame["key"])
     for frame in corrupted:
         failures.append("corrupted ch %d start %d" % frame["key"])
-    if criterion in ("exact", "deliver", "acq"):
+    for field in FIELD_UNITS:
+        for text in scores[field].outside:
+            failures.append("header %s outside its bound, %s" % (field, text))
+    if delivered and criterion != "false_start" and not limits:
+        failures.append("no header bounds (limit lines) in expect.txt")
+    if criterion == "header":
+        for ch in sorted({f["ch"] for f in expected}):
+            if not any(f["ch"] == ch for f in delivered):
+                failures.append("no frame delivered on ch %d for the header checks" % ch)
+    if criterion in ("exact", "deliver", "acq", "header"):
         for got in extra:
             failures.append("unexpected frame: %s" % got["line"][:60])
     for frame, wrong in header_errors:
@@ -188,6 +282,8 @@ def check(directory):
 
     for name, ch, value in expect["counter"]:
         got = counters.get((name, int(ch)))
+        if name == "ABT_CNT" and got is not None:
+            got = sum((got >> shift) & 0xFF for shift in (0, 8, 16, 24))
         if got is None:
             failures.append("counter %s ch %s not read" % (name, ch))
         elif got != int(value):
@@ -208,10 +304,11 @@ def check(directory):
         limit = float(expect["false_start_limit"])
         for item in expect["noise_symbols"].split(","):
             ch, symbols = (int(x) for x in item.split(":"))
-            aborted = counters.get(("ABT_CNT", ch))
-            if aborted is None:
+            word = counters.get(("ABT_CNT", ch))
+            if word is None:
                 failures.append("counter ABT_CNT ch %d not read" % ch)
                 continue
+            aborted = sum((word >> shift) & 0xFF for shift in (0, 8, 16, 24))
             starts = aborted + sum(1 for got in received if got["ch"] == ch)
             rate = starts * 1e5 / symbols
             print("  ch %d: %d false starts in %d symbols, %.2f per 100,000" % (

@@ -19,7 +19,9 @@ sent. The header INV also depends on the carrier phase, so it is checked only
 for frames listed as "inv CH START_BEAT VALUE" (zero carrier phase and offset).
 
 The criterion in expect.txt is exact (every expected frame delivered once, as
-sent), deliver (the same with CRC errors allowed), ber, acq or false_start.
+sent), deliver (the same with CRC errors allowed), ber, acq, header (frames
+may be missed, every channel delivers one at least) or false_start. Lines
+"limit" bound the measured header fields (scenarios_meta.py).
 reset_before_beat R asks for a reset of the block before global beat R, after
 which the writes listed for beat R are made. sink_stall_cycles N with
 sink_stall_beat B asks for the sink to stall N clocks from global beat B.
@@ -36,6 +38,7 @@ from scipy.special import erfc
 import airframe
 import channel
 import scenarios_acq
+import scenarios_meta
 
 SLOT_CYCLES = 16
 BURST_BEATS = 128
@@ -382,6 +385,7 @@ for _x in (4, 6, 7, 8, 10):
     SCENARIOS["awgn_ebn0_%d" % _x] = sc_awgn(float(_x), False)
     SCENARIOS["offset_awgn_ebn0_%d" % _x] = sc_awgn(float(_x), True)
 SCENARIOS.update(scenarios_acq.scenarios(sys.modules[__name__]))
+SCENARIOS.update(scenarios_meta.scenarios(sys.modules[__name__]))
 
 
 # ----------------------------------------------------------------------------
@@ -465,7 +469,7 @@ def build(name, seed, timing=None):
                 sync_end=int(round(burst.centre(airframe.SYNC_END_SYMBOL))),
                 end=int(round(burst.centre(len(burst.symbols) - 1))),
                 payload=frame.payload, absent=frame.absent or crc_ok == "L", clip=clip,
-                inv_known=frame.phase == 0.0 and frame.freq == 0.0))
+                inv_known=frame.phase == 0.0 and frame.freq == 0.0, frame=frame))
             for offset, register, data in frame.writes:
                 beat = int(round(burst.centre(offset)))
                 writes.append((beat * count + rank, channel_address(ch, register), data))
@@ -586,6 +590,7 @@ def write_files(out_dir, built):
             lines.append(("clip", "%d %d %d" % (r["ch"], r["start"], r["clip"])))
         if r["inv_known"]:
             lines.append(("inv", "%d %d %d" % (r["ch"], r["start"], r["inv"])))
+    lines += scenarios_meta.header_lines(built)
     with open(os.path.join(out_dir, "expect.txt"), "w") as out:
         for key, value in lines:
             out.write("%s %s\n" % (key, value))

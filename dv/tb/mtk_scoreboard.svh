@@ -39,12 +39,20 @@ class mtk_scoreboard;
   // Frames listed as producing no output
   bit          absent[int];
 
-  // Header plausibility
-  real         rssi_tol_db = -1.0;
-  real         freq_tol_hz = -1.0;
-  real         rssi_expected[string];
-  real         freq_expected[string];
   int          clip_expected[string];
+
+  // Bounds of the measured header fields, keyed by frame and field
+  real         limit_expected[string];
+  real         limit_low[string];
+  real         limit_high[string];
+
+  // Worst case of each header field over the test
+  int          field_checked[string];
+  int          field_outside[string];
+  int          field_unbounded[string];
+  real         worst_excess[string];
+  string       worst_case[string];
+  int          frames_compared;
 
   // Counters read at the end
   bit [31:0]   crc_cnt[MAX_CHANNELS];
@@ -52,6 +60,7 @@ class mtk_scoreboard;
   bit [31:0]   abt_cnt[MAX_CHANNELS];
 
   localparam real FREQ_LSB_HZ = 38400.0 / 65536.0;
+  localparam real SNR_LSB_DB  = 0.25;
 
   function new(int num_channels);
     this.num_channels = num_channels;
@@ -132,8 +141,6 @@ class mtk_scoreboard;
       window_low  = words[0].atoreal();
       window_high = words[1].atoreal();
     end
-    rssi_tol_db = scenario.get_real("rssi_tol", -1.0);
-    freq_tol_hz = scenario.get_real("freq_tol", -1.0);
 
     for (int k = 0; k < scenario.count("absent"); k++) begin
       mtk_expect::split(scenario.line("absent", k), words);
@@ -157,17 +164,18 @@ class mtk_scoreboard;
       end
     end
 
-    for (int k = 0; k < scenario.count("rssi"); k++) begin
-      mtk_expect::split(scenario.line("rssi", k), words);
-      if (words.size() >= 3) begin
-        rssi_expected[frame_key(words[0].atoi(), words[1].atoi())] = words[2].atoreal();
+    for (int k = 0; k < scenario.count("limit"); k++) begin
+      string id;
+      mtk_expect::split(scenario.line("limit", k), words);
+      if (words.size() < 6) begin
+        mtk_report::fail(-1, "limit line of the expectations", "CH START FIELD EXP LOW HIGH",
+                         scenario.line("limit", k));
+        continue;
       end
-    end
-    for (int k = 0; k < scenario.count("freq"); k++) begin
-      mtk_expect::split(scenario.line("freq", k), words);
-      if (words.size() >= 3) begin
-        freq_expected[frame_key(words[0].atoi(), words[1].atoi())] = words[2].atoreal();
-      end
+      id                 = {frame_key(words[0].atoi(), words[1].atoi()), ":", words[2]};
+      limit_expected[id] = words[3].atoreal();
+      limit_low[id]      = words[4].atoreal();
+      limit_high[id]     = words[5].atoreal();
     end
     for (int k = 0; k < scenario.count("inv"); k++) begin
       mtk_expect::split(scenario.line("inv", k), words);
@@ -331,11 +339,64 @@ class mtk_scoreboard;
     compare(sent[channel_frames[c][found]], channel_frames[c][found], frame);
   endfunction
 
+  // ==========================================================================
+  // Header fields
+  // ==========================================================================
+  // Keeps the case furthest beyond its bound, or closest to it, per field
+  function void tally(string field, real excess, string text);
+    field_checked[field] = field_checked.exists(field) ? field_checked[field] + 1 : 1;
+    if (excess > 0.0) begin
+      field_outside[field] = field_outside.exists(field) ? field_outside[field] + 1 : 1;
+    end
+    if (!worst_excess.exists(field) || excess > worst_excess[field]) begin
+      worst_excess[field] = excess;
+      worst_case[field]   = text;
+    end
+  endfunction
+
+  function void check_flag(int channel, string where, string field, int expected, int seen);
+    tally(field, (expected == seen) ? 0.0 : 1.0, $sformatf(
+          "channel %0d %s: expected %0d seen %0d", channel, where, expected, seen));
+    mtk_report::check_value(channel, {where, " ", field}, expected, seen);
+  endfunction
+
+  // A measured field against the bounds of the expectations
+  function void check_bound(int channel, string where, string key, string field, string unit,
+                            real seen, real scale);
+    string id;
+    real   excess;
+    real   error;
+    string bound;
+    id = {key, ":", field};
+    if (!limit_expected.exists(id)) begin
+      field_unbounded[field] = field_unbounded.exists(field) ? field_unbounded[field] + 1 : 1;
+      return;
+    end
+    error  = seen - limit_expected[id];
+    excess = limit_low[id] - seen;
+    if (seen - limit_high[id] > excess) begin
+      excess = seen - limit_high[id];
+    end
+    bound = $sformatf("%.2f to %.2f %s", limit_low[id], limit_high[id], unit);
+    tally(field, excess / scale, $sformatf(
+          "channel %0d %s: expected %.2f, bound %s, seen %.2f, error %.2f %s", channel, where,
+          limit_expected[id], bound, seen, error, unit));
+    if (excess > 0.0) begin
+      mtk_report::fail(channel, $sformatf("%s %s (input %.2f %s)", where, field,
+                                          limit_expected[id], unit), bound,
+                       $sformatf("%.2f %s", seen, unit));
+    end
+  endfunction
+
   function void compare(mtk_frame expected, int index, mtk_frame frame);
     int    c;
     string where;
     string key;
     bit    clean;
+    bit    payload_ok;
+    real   symbols;
+    real   centre;
+    real   excess;
     c               = frame.channel;
     expected.matched = 1'b1;
     where           = $sformatf("frame sent at beat %0d", expected.start_beat);
@@ -345,44 +406,65 @@ class mtk_scoreboard;
       mtk_report::fail(c, where, "no output", frame.describe());
       return;
     end
-    mtk_report::check_value(c, {where, " RATE"}, expected.rate, frame.rate);
+    frames_compared++;
+    check_flag(c, where, "RATE", expected.rate, frame.rate);
 
     // Without channel noise every bit must arrive. With noise a frame that
-    // passed its CRC must still match exactly.
-    clean = exact() || !frame.crc_err;
+    // passed its CRC must still match exactly, and one that differs from
+    // the frame sent must be flagged.
+    clean      = exact() || !frame.crc_err;
+    payload_ok = expected.length == frame.length &&
+        expected.payload_hex() == frame.payload_hex();
     if (exact()) begin
-      mtk_report::check_value(c, {where, " CRC_ERR"}, expected.crc_code == CRC_BAD,
-                              frame.crc_err);
+      check_flag(c, where, "CRC_ERR", expected.crc_code == CRC_BAD, frame.crc_err);
+    end else if (expected.crc_code == CRC_BAD || !payload_ok) begin
+      check_flag(c, where, "CRC_ERR", 1, frame.crc_err);
     end
     if (clean) begin
-      mtk_report::check_value(c, {where, " LENGTH"}, expected.length, frame.length);
+      check_flag(c, where, "LENGTH", expected.length, frame.length);
       if (inverted_expected.exists(key)) begin
-        mtk_report::check_value(c, {where, " INVERTED"}, inverted_expected[key], frame.inverted);
+        check_flag(c, where, "INVERTED", inverted_expected[key], frame.inverted);
       end
       if (expected.payload_hex() != frame.payload_hex()) begin
         mtk_report::fail(c, {where, " payload"}, expected.payload_hex(), frame.payload_hex());
       end
     end
-
     if (clip_expected.exists(key)) begin
-      mtk_report::check_value(c, {where, " CLIP"}, clip_expected[key], frame.clip);
+      check_flag(c, where, "CLIP", clip_expected[key], frame.clip);
     end
-    if (rssi_tol_db >= 0.0 && rssi_expected.exists(key)) begin
-      if ((frame.rssi - rssi_expected[key]) > rssi_tol_db ||
-          (rssi_expected[key] - frame.rssi) > rssi_tol_db) begin
-        mtk_report::fail(c, {where, " RSSI dBFS"}, $sformatf("%.1f +- %.1f", rssi_expected[key],
-                                                             rssi_tol_db),
-                         $sformatf("%0d", frame.rssi));
+
+    // Measured fields, each error in the field's own unit
+    check_bound(c, where, key, "RSSI", "dBFS", real'(frame.rssi), 1.0);
+    check_bound(c, where, key, "FREQ", "Hz", frame.freq * FREQ_LSB_HZ,
+                9600.0 / (1 << expected.rate));
+    check_bound(c, where, key, "SNR", "dB", frame.snr * SNR_LSB_DB, 1.0);
+
+    // TIMESTAMP, in symbols after the last sync symbol. A stamp outside the
+    // window was reported when the frame was matched.
+    symbols = real'(longint'(frame.timestamp) - expected.sync_end_beat) / (4 << expected.rate);
+    centre  = (window_low + window_high) / 2.0;
+    excess  = (symbols - centre < 0.0 ? centre - symbols : symbols - centre) -
+        (window_high - window_low) / 2.0;
+    tally("TIMESTAMP", excess, $sformatf("channel %0d %s: %.2f symbols after the last sync symbol, bound %.1f to %.1f",
+                                         c, where, symbols, window_low, window_high));
+  endfunction
+
+  function void report_fields();
+    string fields[$] = '{"RSSI", "FREQ", "SNR", "TIMESTAMP", "RATE", "LENGTH", "CRC_ERR",
+                         "INVERTED", "CLIP"};
+    foreach (fields[k]) begin
+      string field;
+      field = fields[k];
+      if (!field_checked.exists(field)) begin
+        mtk_report::note($sformatf("header %s not checked%s", field,
+                                   field_unbounded.exists(field) ? $sformatf(
+                                       ", %0d frames outside the specified conditions",
+                                       field_unbounded[field]) : ""));
+        continue;
       end
-    end
-    if (freq_tol_hz >= 0.0 && freq_expected.exists(key)) begin
-      real hz;
-      hz = frame.freq * FREQ_LSB_HZ;
-      if ((hz - freq_expected[key]) > freq_tol_hz || (freq_expected[key] - hz) > freq_tol_hz) begin
-        mtk_report::fail(c, {where, " FREQ Hz"}, $sformatf("%.0f +- %.0f", freq_expected[key],
-                                                           freq_tol_hz),
-                         $sformatf("%.0f", hz));
-      end
+      mtk_report::note($sformatf("header %s %0d checked, %0d outside, worst %s", field,
+                                 field_checked[field], field_outside.exists(field) ?
+                                     field_outside[field] : 0, worst_case[field]));
     end
   endfunction
 
@@ -411,6 +493,33 @@ class mtk_scoreboard;
                          $sformatf("%0d", lost));
       end
     end
+  endfunction
+
+  // Header bounds that are missing cannot be checked, and a header scenario
+  // needs one delivered frame per channel that sent any
+  function void check_header_run();
+    report_fields();
+    if (frames_compared > 0 && criterion != "false_start" && limit_expected.size() == 0) begin
+      mtk_report::fail(-1, "header bounds (limit lines) in the expectations", "present",
+                       "none");
+    end
+    if (criterion == "header") begin
+      for (int c = 0; c < num_channels; c++) begin
+        bit wanted;
+        wanted = 1'b0;
+        for (int i = 0; i < channel_frames[c].size(); i++) begin
+          wanted |= !is_absent(channel_frames[c][i]);
+        end
+        if (wanted && delivered_count[c] == 0) begin
+          mtk_report::fail(c, "frames delivered for the header checks", ">= 1", "0");
+        end
+      end
+    end
+  endfunction
+
+  // ABT_CNT holds one 8-bit count per abort reason
+  static function int abt_total(bit [31:0] word);
+    return int'(word[7:0]) + int'(word[15:8]) + int'(word[23:16]) + int'(word[31:24]);
   endfunction
 
   task read_counters(mtk_apb_driver apb);
@@ -455,7 +564,7 @@ class mtk_scoreboard;
       status_expected = 3'b000;
       for (int c = 0; c < num_channels; c++) begin
         bit [2:0] bits;
-        lost_expected += abt_cnt[c] + (crc_drop[c] ? crc_cnt[c] : 0);
+        lost_expected += abt_total(abt_cnt[c]) + (crc_drop[c] ? crc_cnt[c] : 0);
         bits = {pend[2][c/32][c%32], pend[1][c/32][c%32], pend[0][c/32][c%32]};
         mtk_report::check_value(c, "FRAME_PEND bit", delivered_count[c] != 0, bits[0]);
         mtk_report::check_value(c, "CRC_PEND bit", crc_cnt[c] != 0, bits[1]);
@@ -483,7 +592,7 @@ class mtk_scoreboard;
         continue;
       end
       seen = (words[0] == "CRC_CNT") ? crc_cnt[c] : (words[0] == "OVR_CNT") ? ovr_cnt[c] :
-          abt_cnt[c];
+          abt_total(abt_cnt[c]);
       mtk_report::check_value(c, words[0], words[2].atoi(), seen);
     end
     if (exact() && !sink_throttled) begin
@@ -516,6 +625,7 @@ class mtk_scoreboard;
     $fclose(fd);
     mtk_report::note($sformatf("scoreboard: %0d delivered (%0d inverted), %0d matched nothing, %0d lost counted",
                                delivered.size(), inverted_seen[1], unexpected, frames_lost));
+    check_header_run();
   endtask
 
 endclass
