@@ -670,8 +670,7 @@ On the preamble the correction of the narrow pair peaks at an offset of
 centre of its lobe and the other has left its own. It falls to half of the
 peak at 0.25 (2.4 kHz) and to zero at 0.375. The 16-sample delay of the
 filters and the three samples of the history delay the loop by about 19
-samples, so the pull-in on the preamble overshoots before it settles
-(section 6.6).
+samples, which is short against the time constant of the loop.
 
 The history row of the channel is written with ERR0 = c, ERR1 and ERR2 the
 corrections of the two samples before it, and the SIDX and GEN of the tag.
@@ -811,10 +810,13 @@ loops for the sample that carries it.
 
 The unit testbench drives 9.6 kbaud signals at the AGC level with a random
 initial timing and carrier phase, either as filter outputs built from the
-responses of section 5 or through the filter array itself. The FLL pull-in
-cases drive derotator input beats through the derotator, decimator, filter
-array and this unit, with the loop closed through the history. The results
-are listed below.
+responses of section 5 or through the filter array itself. The FLL cases
+drive derotator input beats through the derotator, decimator, filter array
+and this unit, with the loop closed through the history. They hand the unit
+a carrier estimate 0.02 Rs off the offset at sample 40 (busy before it,
+SETTLE for the 20 samples after it). The integer cases compare every output
+and history row with a model of sections 4.2, 4.4.5 and 6 that is written
+from the formulas. The results are listed below.
 
 =======================================  =================================
 Case                                     Result
@@ -828,12 +830,16 @@ Filter array, Es/N0 10 dB, +-100 ppm     One symbol error in about 190,000
                                          symbols over 48 seeds and no slip
 FLL correction through the filter array  Sign of the offset, mean within
                                          about 10 % of the slopes of 6.1
-FLL pull-in on the preamble, +-1.2 and   Sign right by symbol 8, within
-+-2.4 kHz, no noise                      25 % of the offset from symbol 32
-                                         on, within 5 header units at the
-                                         end, overshoot up to 37 %
-FLL pull-in, Es/N0 10 dB, acquisition    Error 170 to 430 header units rms
-gain                                     from symbol 32 on (bound 600)
+Estimate and FLL, +-1.2 and +-2.4 kHz,   Word zero up to the estimate and
+no noise                                 equal to it through SETTLE. The
+                                         FLL leaves 0.20 to 0.23 of the
+                                         residual over the last 40 of 240
+                                         symbols (bound 0.6)
+Estimate and FLL, Es/N0 10 dB            Error 109 to 267 header units rms
+                                         after SETTLE (bound 600)
+Integer model, 8,800 samples with        Every symbol, side band and
+clears, REACQ, estimates, SETTLE and     history row equal
+random full-scale words
 Relock on random data after a REACQ      Within 32 symbols in 800 trials
                                          (400 seeds, two channels), one
                                          trial over 24
