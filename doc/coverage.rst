@@ -209,7 +209,13 @@ Frame synchronizer        ``default`` state of the    None, unless the state
                                                       reach it
 ========================  ==========================  ========================
 
-The PLL unit test ``lock_random_phase_b`` fails under Verilator, whose
-random sequence differs from the simulator's (channel 0, trial 37, ``m_freq``
-1441 against 1253 expected). Its coverage is not counted, and the run exits
-with 1 until the test passes or is listed as a known issue.
+The PLL unit test ``lock_random_phase_b`` failed in the run of section 5
+(channel 0, trial 37, ``m_freq`` 1441 against 1253 expected), so its
+coverage was not counted. The cause was the design, not a difference between
+the simulators. The loop gain then followed the input level, and at the
+test's amplitudes of up to 4,096 LSB the frequency integrator read about 57
+header units rms at 9.6 kbaud, so about one seed in ten ended a trial beyond
+the 180-unit bound in either simulator. The phase error is now scaled by the
+magnitude average (Mintaka-RX demodulation algorithm, section 7.1), the
+integrator reads about 17 units rms, and the test passes in both
+simulators.

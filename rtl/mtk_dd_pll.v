@@ -41,6 +41,8 @@ module mtk_dd_pll #(
   localparam INTEG_W = 22;
   localparam AMP_W = 24;
   localparam AMP_FRAC = 8;
+  localparam MAG_W = 20;
+  localparam MAG_FRAC = 4;
   localparam METRIC_W = 21;
   localparam METRIC_FRAC = 4;
   localparam EVM_W = 40;
@@ -51,7 +53,8 @@ module mtk_dd_pll #(
   localparam ROW_PHASE_LSB = 0;
   localparam ROW_INTEG_LSB = ROW_PHASE_LSB + PHASE_W;
   localparam ROW_AMP_LSB = ROW_INTEG_LSB + INTEG_W;
-  localparam ROW_METRIC_LSB = ROW_AMP_LSB + AMP_W;
+  localparam ROW_MAG_LSB = ROW_AMP_LSB + AMP_W;
+  localparam ROW_METRIC_LSB = ROW_MAG_LSB + MAG_W;
   localparam ROW_LOCK_BIT = ROW_METRIC_LSB + METRIC_W;
   localparam ROW_EVM_LSB = ROW_LOCK_BIT + 1;
   localparam ROW_COUNT_LSB = ROW_EVM_LSB + EVM_W;
@@ -59,14 +62,24 @@ module mtk_dd_pll #(
   localparam ROW_GEN_LSB = ROW_SLIP_LSB + SLIP_W;
   localparam ROW_W = ROW_GEN_LSB + `MTK_GEN_W;
 
-  // Loop gains as left shifts of the phase error into 2^-24 turn units
-  localparam KP_SHIFT_ACQ = 9;
-  localparam KI_SHIFT_ACQ = 6;
-  localparam KP_SHIFT_TRACK = 8;
-  localparam KI_SHIFT_TRACK = 4;
+  // Loop gains as left shifts of the scaled error into 2^-24 turn units
+  localparam KP_SHIFT_FIRST = 9;
+  localparam KP_SHIFT_ACQ = 8;
+  localparam KI_SHIFT_ACQ = 4;
+  localparam KP_SHIFT_TRACK = 6;
+  localparam KI_SHIFT_TRACK = 1;
+  localparam FIRST_STEPS = 2;
+
+  // Scaled error, 2^(4 - q) applied as a left shift by NORM_BIAS and a
+  // right shift by q
+  localparam ERROR_W = 16;
+  localparam RECIP_W = 8;
+  localparam NORM_BIAS = 4;
+  localparam NORM_W = PART_W + NORM_BIAS;
 
   localparam LOCK_SHIFT = 4;
   localparam GEAR_MAX = 8;
+  localparam MAG_GEAR_MAX = 4;
   localparam SLIP_LEAK_SHIFT = 5;
   localparam SOFT_SHIFT = 5;
   localparam FREQ_SHIFT_BASE = 10;
@@ -95,23 +108,25 @@ module mtk_dd_pll #(
     end
   end
 
+  // A settling symbol is taken as zero, whatever its value
   always @(posedge clk) begin
     if (s_valid) begin
       tag_reg  <= s_tag;
       side_reg <= s_side;
-      in_i_reg <= s_i;
-      in_q_reg <= s_q;
+      in_i_reg <= s_side[`MTK_SIDE_SETTLE] ? {SYM_W{1'b0}} : s_i;
+      in_q_reg <= s_side[`MTK_SIDE_SETTLE] ? {SYM_W{1'b0}} : s_q;
     end
   end
 
   wire             track = tag_reg[`MTK_TAG_TRACK];
+  wire             settle = side_reg[`MTK_SIDE_SETTLE];
   wire [ CH_W-1:0] channel = tag_reg[CH_W-1:0];
 
   // ==========================================================================
   // Context bank
   // ==========================================================================
   wire [ROW_W-1:0] row_rd_data;
-  wire             row_wr_en = stage_reg[13];
+  wire             row_wr_en = stage_reg[14];
   wire [ROW_W-1:0] row_wr_data;
 
   mtk_ctx_bank #(
@@ -130,9 +145,10 @@ module mtk_dd_pll #(
   );
 
   // A row written under another GEN is treated as cleared, so a clear takes
-  // effect even when its own symbol was not delivered
+  // effect even when its own symbol was not delivered. A settling symbol
+  // also runs from the reset values, and with its zero input it leaves them.
   wire gen_changed = (row_rd_data[ROW_GEN_LSB+:`MTK_GEN_W] != tag_reg[`MTK_TAG_GEN]);
-  wire restart = tag_reg[`MTK_TAG_CLR] || tag_reg[`MTK_TAG_REACQ] || gen_changed;
+  wire restart = tag_reg[`MTK_TAG_CLR] || tag_reg[`MTK_TAG_REACQ] || gen_changed || settle;
 
   // ==========================================================================
   // Stage 1: row or reset values
@@ -140,6 +156,7 @@ module mtk_dd_pll #(
   reg [PHASE_W-1:0] phase_reg;
   reg signed [INTEG_W-1:0] integ_reg;
   reg [AMP_W-1:0] amp_reg;
+  reg [MAG_W-1:0] mag_reg;
   reg signed [METRIC_W-1:0] metric_reg;
   reg lock_reg;
   reg [EVM_W-1:0] evm_reg;
@@ -152,6 +169,7 @@ module mtk_dd_pll #(
         phase_reg    <= {PHASE_W{1'b0}};
         integ_reg    <= {INTEG_W{1'b0}};
         amp_reg      <= {AMP_W{1'b0}};
+        mag_reg      <= {MAG_W{1'b0}};
         metric_reg   <= {METRIC_W{1'b0}};
         lock_reg     <= 1'b0;
         evm_reg      <= {EVM_W{1'b0}};
@@ -161,6 +179,7 @@ module mtk_dd_pll #(
         phase_reg    <= row_rd_data[ROW_PHASE_LSB+:PHASE_W];
         integ_reg    <= row_rd_data[ROW_INTEG_LSB+:INTEG_W];
         amp_reg      <= row_rd_data[ROW_AMP_LSB+:AMP_W];
+        mag_reg      <= row_rd_data[ROW_MAG_LSB+:MAG_W];
         metric_reg   <= row_rd_data[ROW_METRIC_LSB+:METRIC_W];
         lock_reg     <= row_rd_data[ROW_LOCK_BIT];
         evm_reg      <= row_rd_data[ROW_EVM_LSB+:EVM_W];
@@ -225,6 +244,8 @@ module mtk_dd_pll #(
   wire signed [MULT_W-1:0] sine_wide = {{(MULT_W - TRIG_W) {sine_reg[TRIG_W-1]}}, sine_reg};
   wire signed [MULT_W-1:0] evm_re;
   wire signed [MULT_W-1:0] evm_im;
+  wire signed [MULT_W-1:0] phase_error;
+  wire [RECIP_W-1:0] recip;
 
   // The second product of the imaginary part takes the negated sine, so the
   // rotation only ever adds the two products.
@@ -243,6 +264,9 @@ module mtk_dd_pll #(
       mult_a_y = evm_re;
       mult_b_x = evm_im;
       mult_b_y = evm_im;
+    end else if (stage_reg[9]) begin
+      mult_a_x = phase_error;
+      mult_a_y = {{(MULT_W - RECIP_W) {1'b0}}, recip};
     end
   end
 
@@ -339,7 +363,7 @@ module mtk_dd_pll #(
   end
 
   // ==========================================================================
-  // Stages 7 to 9: decision, phase error and loop update
+  // Stages 7 and 8: decision, soft value and averages
   // ==========================================================================
   reg decision_reg;
 
@@ -352,23 +376,9 @@ module mtk_dd_pll #(
   wire [SYM_W-1:0] abs_re = y_re_reg[SYM_W-1] ? -y_re_reg : y_re_reg;
   wire [SYM_W-1:0] abs_im = y_im_reg[SYM_W-1] ? -y_im_reg : y_im_reg;
   wire signed [SYM_W:0] y_im_wide = {y_im_reg[SYM_W-1], y_im_reg};
-  wire signed [SYM_W:0] phase_error = decision_reg ? y_im_wide : -y_im_wide;
+  assign phase_error = decision_reg ? y_im_wide : -y_im_wide;
 
-  // Proportional and integral terms in 2^-24 turn units
-  wire signed [PHASE_W-1:0] error_wide = {
-    {(PHASE_W - SYM_W - 1) {phase_error[SYM_W]}}, phase_error
-  };
-  wire signed [ PHASE_W-1:0] prop_term = track ? (error_wide <<< KP_SHIFT_TRACK) :
-                                                 (error_wide <<< KP_SHIFT_ACQ);
-  wire signed [ PHASE_W-1:0] integ_term = track ? (error_wide <<< KI_SHIFT_TRACK) :
-                                                  (error_wide <<< KI_SHIFT_ACQ);
-  wire signed [PHASE_W-1:0] integ_wide = {{(PHASE_W - INTEG_W) {integ_reg[INTEG_W-1]}}, integ_reg};
-  wire signed [PHASE_W:0] integ_sum = integ_wide + integ_term;
-  wire signed [ INTEG_W-1:0] integ_next = (integ_sum > INTEG_MAX) ? INTEG_MAX[INTEG_W-1:0] :
-                                          (integ_sum < INTEG_MIN) ? INTEG_MIN[INTEG_W-1:0] :
-                                          integ_sum[INTEG_W-1:0];
-
-  // Gear of the amplitude and EVM averages, 2^-g with g = floor(log2(n + 1))
+  // Gear of the averages, 2^-g with g = floor(log2(n + 1))
   reg [3:0] gear;
   wire [COUNT_W:0] count_plus = {1'b0, count_reg} + 1'b1;
   integer gear_bit;
@@ -382,7 +392,9 @@ module mtk_dd_pll #(
     end
   end
 
-  wire [COUNT_W-1:0] count_next = (&count_reg) ? count_reg : count_plus[COUNT_W-1:0];
+  // A settling symbol leaves the count at zero with the other fields
+  wire [COUNT_W-1:0] count_next = settle ? {COUNT_W{1'b0}} :
+                                  (&count_reg) ? count_reg : count_plus[COUNT_W-1:0];
 
   // Amplitude and lock metric averages. An average stays between its old
   // value and the sample, so the carry bit of each sum is never set.
@@ -430,14 +442,21 @@ module mtk_dd_pll #(
                                          (soft_scaled < SOFT_MIN) ? SOFT_MIN[`MTK_SOFT_W-1:0] :
                                          soft_scaled[`MTK_SOFT_W-1:0];
 
+  // Magnitude of y as max + min / 2 of the components, 17 bits
+  wire im_larger = (abs_im > abs_re);
+  wire [SYM_W-1:0] abs_max = im_larger ? abs_im : abs_re;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SYM_W-1:0] abs_min = im_larger ? abs_re : abs_im;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SYM_W:0] magnitude = {1'b0, abs_max} + {2'b00, abs_min[SYM_W-1:1]};
+
   reg bit_reg;
   reg [`MTK_SOFT_W-1:0] soft_reg;
-  reg signed [PHASE_W-1:0] prop_term_reg;
-  reg signed [INTEG_W-1:0] integ_next_reg;
   reg [AMP_W-1:0] amp_next_reg;
   reg signed [METRIC_W-1:0] metric_next_reg;
   reg [COUNT_W-1:0] count_next_reg;
   reg [3:0] gear_reg;
+  reg [SYM_W:0] magnitude_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -450,28 +469,38 @@ module mtk_dd_pll #(
   always @(posedge clk) begin
     if (stage_reg[7]) begin
       soft_reg        <= soft_next;
-      prop_term_reg   <= prop_term;
-      integ_next_reg  <= integ_next;
       amp_next_reg    <= amp_next;
       metric_next_reg <= metric_next;
       count_next_reg  <= count_next;
       gear_reg        <= gear;
-    end
-  end
-
-  wire [PHASE_W-1:0] integ_next_wide = {
-    {(PHASE_W - INTEG_W) {integ_next_reg[INTEG_W-1]}}, integ_next_reg
-  };
-  reg [PHASE_W-1:0] phase_next_reg;
-
-  always @(posedge clk) begin
-    if (stage_reg[8]) begin
-      phase_next_reg <= phase_reg + prop_term_reg + integ_next_wide;
+      magnitude_reg   <= magnitude;
     end
   end
 
   // ==========================================================================
-  // Stage 10: lock detector and slip tracker
+  // Stage 9: magnitude average
+  // ==========================================================================
+  // The step is within the 20 bits of N and the sample, and N stays between
+  // its old value and the sample, so the carry bit is never set.
+  wire [2:0] mag_gear = (gear_reg > MAG_GEAR_MAX) ? MAG_GEAR_MAX[2:0] : gear_reg[2:0];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [MAG_W:0] mag_step = $signed(
+      {magnitude_reg, {MAG_FRAC{1'b0}}}
+  ) - $signed(
+      {1'b0, mag_reg}
+  );
+  wire signed [MAG_W:0] mag_sum = $signed({1'b0, mag_reg}) + (mag_step >>> mag_gear);
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [MAG_W-1:0] mag_next_reg;
+
+  always @(posedge clk) begin
+    if (stage_reg[8]) begin
+      mag_next_reg <= mag_sum[MAG_W-1:0];
+    end
+  end
+
+  // ==========================================================================
+  // Stage 10: lock detector and reciprocal of the magnitude
   // ==========================================================================
   // Lock compares the metric with 1/2 (on) and 1/4 (off) of the amplitude
   wire signed [AMP_W+1:0] metric_scaled = $signed(
@@ -485,18 +514,112 @@ module mtk_dd_pll #(
   wire signed [AMP_W+1:0] lock_off_level = $signed({2'b00, amp_next_reg >> 2});
   wire lock_next = lock_reg ? !(metric_scaled < lock_off_level) : (metric_scaled > lock_on_level);
 
-  // The reference follows the phase that the integrator predicts and leaks
-  // towards the loop phase, so only fast excursions reach a quarter cycle.
+  reg lock_next_reg;
+
+  // Output flags are reset so that they are known before the first symbol
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lock_next_reg <= 1'b0;
+    end else if (stage_reg[9]) begin
+      lock_next_reg <= lock_next;
+    end
+  end
+
+  // Reciprocal from the leading one q of floor(N) and the bits below it,
+  // issued with d Im y to the first multiplier
+  localparam MAG_INT_W = MAG_W - MAG_FRAC;
+
+  wire    [MAG_INT_W-1:0] mag_int = mag_next_reg[MAG_W-1:MAG_FRAC];
+  reg     [          3:0] mag_msb;
+  integer                 mag_bit;
+
+  always @(*) begin
+    mag_msb = 4'd0;
+    for (mag_bit = 1; mag_bit < MAG_INT_W; mag_bit = mag_bit + 1) begin
+      if (mag_int[mag_bit]) begin
+        mag_msb = mag_bit[3:0];
+      end
+    end
+  end
+
+  // The three bits below the leading one, zeros below bit 0
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MAG_INT_W+2:0] mag_norm = {mag_int, 3'b000} << (4'd15 - mag_msb);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mtk_pll_recip_table u_recip (
+      .bin  (mag_norm[MAG_INT_W+1-:3]),
+      .value(recip)
+  );
+
+  reg [3:0] mag_msb_reg;
+  reg       mag_zero_reg;
+
+  always @(posedge clk) begin
+    if (stage_reg[9]) begin
+      mag_msb_reg  <= mag_msb;
+      mag_zero_reg <= ~|mag_int;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 12: scaled phase error
+  // ==========================================================================
+  // The product d Im y R(r) is scaled by 2^(4 - q) as a left shift by four
+  // and an arithmetic right shift by q, which floors as required.
+  localparam signed [NORM_W-1:0] ERROR_MAX = (1 <<< (ERROR_W - 1)) - 1;
+  localparam signed [NORM_W-1:0] ERROR_MIN = -(1 <<< (ERROR_W - 1));
+
+  wire signed [NORM_W-1:0] error_product = {mult_a_low_p, {NORM_BIAS{1'b0}}};
+  wire signed [NORM_W-1:0] error_scaled = error_product >>> mag_msb_reg;
+  wire signed [ERROR_W-1:0] error_next = mag_zero_reg ? {ERROR_W{1'b0}} :
+                                         (error_scaled > ERROR_MAX) ? ERROR_MAX[ERROR_W-1:0] :
+                                         (error_scaled < ERROR_MIN) ? ERROR_MIN[ERROR_W-1:0] :
+                                         error_scaled[ERROR_W-1:0];
+  reg signed [ERROR_W-1:0] error_reg;
+
+  always @(posedge clk) begin
+    if (stage_reg[11]) begin
+      error_reg <= error_next;
+    end
+  end
+
+  // ==========================================================================
+  // Stages 13 and 14: loop update
+  // ==========================================================================
+  // Proportional and integral terms in 2^-24 turn units
+  wire signed [PHASE_W-1:0] error_wide = {
+    {(PHASE_W - ERROR_W) {error_reg[ERROR_W-1]}}, error_reg
+  };
+  wire first_step = (count_reg < FIRST_STEPS);
+  wire signed [PHASE_W-1:0] prop_term = first_step ? (error_wide <<< KP_SHIFT_FIRST) :
+                                        track ? (error_wide <<< KP_SHIFT_TRACK) :
+                                                (error_wide <<< KP_SHIFT_ACQ);
+  wire signed [PHASE_W-1:0] integ_term = track ? (error_wide <<< KI_SHIFT_TRACK) :
+                                                 (error_wide <<< KI_SHIFT_ACQ);
+  wire signed [PHASE_W-1:0] integ_wide = {{(PHASE_W - INTEG_W) {integ_reg[INTEG_W-1]}}, integ_reg};
+  wire signed [PHASE_W:0] integ_sum = integ_wide + integ_term;
+  wire signed [INTEG_W-1:0] integ_next = (integ_sum > INTEG_MAX) ? INTEG_MAX[INTEG_W-1:0] :
+                                         (integ_sum < INTEG_MIN) ? INTEG_MIN[INTEG_W-1:0] :
+                                         integ_sum[INTEG_W-1:0];
+  reg signed [INTEG_W-1:0] integ_next_reg;
+  reg [PHASE_W-1:0] phase_prop_reg;
+
+  always @(posedge clk) begin
+    if (stage_reg[12]) begin
+      integ_next_reg <= integ_next;
+      phase_prop_reg <= phase_reg + prop_term;
+    end
+  end
+
+  wire [PHASE_W-1:0] integ_next_wide = {
+    {(PHASE_W - INTEG_W) {integ_next_reg[INTEG_W-1]}}, integ_next_reg
+  };
+
+  // The slip reference follows the phase that the integrator predicts
   wire [SLIP_W-1:0] integ_turns = {
     {(SLIP_W + 8 - INTEG_W) {integ_next_reg[INTEG_W-1]}}, integ_next_reg[INTEG_W-1:8]
   };
-  wire [SLIP_W-1:0] slip_predict = slip_ref_reg + integ_turns;
-  wire [SLIP_W-1:0] slip_phase = phase_next_reg[PHASE_W-1-:SLIP_W];
-  wire signed [SLIP_W-1:0] slip_offset = slip_phase - slip_predict;
-  localparam signed [SLIP_W-1:0] QUARTER = 1 <<< (SLIP_W - 2);
-  wire slip_next = track && ((slip_offset > QUARTER) || (slip_offset < -QUARTER));
-  wire signed [SLIP_W-1:0] slip_leak = slip_offset >>> SLIP_LEAK_SHIFT;
-  wire [SLIP_W-1:0] slip_ref_next = (!track || slip_next) ? slip_phase : slip_predict + slip_leak;
 
   // Residual frequency in header units
   wire [1:0] rate = tag_reg[`MTK_TAG_RATE];
@@ -508,26 +631,38 @@ module mtk_dd_pll #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [`MTK_FREQ_W-1:0] freq_next = side_reg[`MTK_SIDE_FREQ] + integ_units[`MTK_FREQ_W-1:0];
 
-  reg lock_next_reg;
-  reg slip_reg;
-  reg [SLIP_W-1:0] slip_ref_next_reg;
+  reg [PHASE_W-1:0] phase_next_reg;
+  reg [SLIP_W-1:0] slip_predict_reg;
   reg [`MTK_FREQ_W-1:0] freq_reg;
 
-  // Output flags are reset so that they are known before the first symbol
   always @(posedge clk) begin
-    if (!rst_n) begin
-      lock_next_reg <= 1'b0;
-      slip_reg      <= 1'b0;
-    end else if (stage_reg[9]) begin
-      lock_next_reg <= lock_next;
-      slip_reg      <= slip_next;
+    if (stage_reg[13]) begin
+      phase_next_reg   <= phase_prop_reg + integ_next_wide;
+      slip_predict_reg <= slip_ref_reg + integ_turns;
+      freq_reg         <= freq_next;
     end
   end
 
+  // ==========================================================================
+  // Stage 15: slip tracker
+  // ==========================================================================
+  // The reference leaks towards the loop phase, so only fast excursions
+  // reach a quarter cycle. Its next value goes straight into the bank's
+  // write buffer, which registers it.
+  wire [SLIP_W-1:0] slip_phase = phase_next_reg[PHASE_W-1-:SLIP_W];
+  wire signed [SLIP_W-1:0] slip_offset = slip_phase - slip_predict_reg;
+  localparam signed [SLIP_W-1:0] QUARTER = 1 <<< (SLIP_W - 2);
+  wire slip_next = track && ((slip_offset > QUARTER) || (slip_offset < -QUARTER));
+  wire signed [SLIP_W-1:0] slip_leak = slip_offset >>> SLIP_LEAK_SHIFT;
+  wire [SLIP_W-1:0] slip_ref_next = (!track || slip_next) ? slip_phase :
+                                    slip_predict_reg + slip_leak;
+  reg slip_reg;
+
   always @(posedge clk) begin
-    if (stage_reg[9]) begin
-      slip_ref_next_reg <= slip_ref_next;
-      freq_reg          <= freq_next;
+    if (!rst_n) begin
+      slip_reg <= 1'b0;
+    end else if (stage_reg[14]) begin
+      slip_reg <= slip_next;
     end
   end
 
@@ -707,11 +842,12 @@ module mtk_dd_pll #(
   assign row_wr_data[ROW_PHASE_LSB+:PHASE_W]   = phase_next_reg;
   assign row_wr_data[ROW_INTEG_LSB+:INTEG_W]   = integ_next_reg;
   assign row_wr_data[ROW_AMP_LSB+:AMP_W]       = amp_next_reg;
+  assign row_wr_data[ROW_MAG_LSB+:MAG_W]       = mag_next_reg;
   assign row_wr_data[ROW_METRIC_LSB+:METRIC_W] = metric_next_reg;
   assign row_wr_data[ROW_LOCK_BIT]             = lock_next_reg;
   assign row_wr_data[ROW_EVM_LSB+:EVM_W]       = evm_next_reg;
   assign row_wr_data[ROW_COUNT_LSB+:COUNT_W]   = count_next_reg;
-  assign row_wr_data[ROW_SLIP_LSB+:SLIP_W]     = slip_ref_next_reg;
+  assign row_wr_data[ROW_SLIP_LSB+:SLIP_W]     = slip_ref_next;
   assign row_wr_data[ROW_GEN_LSB+:`MTK_GEN_W]  = tag_reg[`MTK_TAG_GEN];
 
   // ==========================================================================

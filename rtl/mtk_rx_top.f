@@ -22,6 +22,7 @@ rtl/mtk_freq_cordic.v
 rtl/mtk_freq_est.v
 rtl/mtk_fll_timing.v
 rtl/mtk_pll_log_table.v
+rtl/mtk_pll_recip_table.v
 rtl/mtk_dd_pll.v
 rtl/mtk_crc16.v
 rtl/mtk_sync_search.v

@@ -17,10 +17,12 @@ module mtk_dd_pll_checker (
     input wire                   m_lock,
     input wire                   m_slip,
     input wire [ `MTK_SNR_W-1:0] m_snr,
-    input wire [`MTK_FREQ_W-1:0] m_freq
+    input wire [`MTK_FREQ_W-1:0] m_freq,
+    input wire                   row_wr_en
 );
 
   localparam LATENCY = 16;
+  localparam WRITE_DELAY = 15;
 
   // Input contract: one sample per slot at most
   property p_input_spacing;
@@ -77,6 +79,28 @@ module mtk_dd_pll_checker (
   assert property (p_bit_matches_soft)
   else $error("mtk_dd_pll: decision and soft value disagree at %0t", $time);
 
+  // The row goes back 15 cycles after its read, before the next sample of
+  // any channel can read it
+  property p_row_write;
+    @(posedge clk) disable iff (!rst_n) row_wr_en |-> $past(
+        s_valid, WRITE_DELAY
+    );
+  endproperty
+  a_row_write :
+  assert property (p_row_write)
+  else $error("mtk_dd_pll: row written other than %0d cycles after its read at %0t", WRITE_DELAY,
+              $time);
+
+  // A settling symbol leaves as the reset state decides it
+  property p_settle_outputs;
+    @(posedge clk) disable iff (!rst_n) m_valid && m_side[`MTK_SIDE_SETTLE] |->
+      !m_bit && (m_soft == 0) && !m_lock && !m_slip && (m_snr == 0) &&
+      (m_freq == m_side[`MTK_SIDE_FREQ]);
+  endproperty
+  a_settle_outputs :
+  assert property (p_settle_outputs)
+  else $error("mtk_dd_pll: settling symbol left with a decision or loop state at %0t", $time);
+
   // A slip needs tracking mode
   property p_slip_in_track;
     @(posedge clk) disable iff (!rst_n) m_valid && m_slip |-> m_tag[`MTK_TAG_TRACK];
@@ -101,5 +125,6 @@ bind mtk_dd_pll mtk_dd_pll_checker u_dd_pll_checker (
     .m_lock (m_lock),
     .m_slip (m_slip),
     .m_snr  (m_snr),
-    .m_freq (m_freq)
+    .m_freq (m_freq),
+    .row_wr_en(row_wr_en)
 );

@@ -116,8 +116,15 @@ module tb_dd_pll;
   logic [23:0] jump_amount = 24'h80_0000;
   bit          jump_now;
 
+  // Amplitudes are drawn uniform between amp_min and amp_max, or
+  // log-uniform with +amp_log
+  real amp_min = 2048.0;
+  real amp_max = 4096.0;
+  bit  amp_log = 1'b0;
+
   task automatic new_scenario(input int ch, input real snr_db, input real freq_max);
-    amp[ch]       = 2048.0 + 2048.0 * uniform();
+    amp[ch]       = amp_log ? amp_min * ((amp_max / amp_min) ** uniform()) :
+                              amp_min + (amp_max - amp_min) * uniform();
     phase0[ch]    = uniform();
     freq[ch]      = freq_max * (2.0 * uniform() - 1.0);
     sigma[ch]     = amp[ch] / $sqrt(2.0 * (10.0 ** (snr_db / 10.0)));
@@ -132,6 +139,7 @@ module tb_dd_pll;
   longint model_phase   [N];
   longint model_integ   [N];
   longint model_amp     [N];
+  longint model_mag     [N];
   longint model_metric  [N];
   bit     model_lock    [N];
   longint model_evm     [N];
@@ -164,6 +172,19 @@ module tb_dd_pll;
     ));
   endfunction
 
+  // Position of the leading one, 0 for 0 and 1
+  function automatic int leading_one(longint x);
+    int k;
+    k = 0;
+    for (int b = 0; b < 48; b++) if (x[b]) k = b;
+    return k;
+  endfunction
+
+  // R(r) = round(256 / (1 + (r + 0.5) / 8))
+  function automatic longint recip_value(int r);
+    return longint'($floor(256.0 / (1.0 + (r + 0.5) / 8.0) + 0.5));
+  endfunction
+
   function automatic longint log_value(longint x);
     int k;
     int m;
@@ -174,7 +195,8 @@ module tb_dd_pll;
   endfunction
 
   task automatic model_symbol(input int ch, input longint x_re, input longint x_im,
-                              input bit restart, input bit track, input longint jump);
+                              input bit restart, input bit track, input bit settle,
+                              input longint jump);
     longint c;
     longint s;
     longint y_re;
@@ -191,16 +213,27 @@ module tb_dd_pll;
     longint snr;
     longint predict;
     longint offset;
+    longint magnitude;
+    longint mag_int;
+    longint scaled;
+    int     mag_gear;
+    int     q;
+    int     r;
     int     p;
-    if (restart) begin
+    if (restart || settle) begin
       model_phase[ch] = 0;
       model_integ[ch] = 0;
       model_amp[ch] = 0;
+      model_mag[ch] = 0;
       model_metric[ch] = 0;
       model_lock[ch] = 0;
       model_evm[ch] = 0;
       model_count[ch] = 0;
       model_slip_ref[ch] = 0;
+    end
+    if (settle) begin
+      x_re = 0;
+      x_im = 0;
     end
     model_phase[ch] = (model_phase[ch] + jump) & 24'hFF_FFFF;
 
@@ -212,17 +245,33 @@ module tb_dd_pll;
 
     exp_bit = (y_re > 0);
     exp_soft = int'(clamp((y_re >= 0) ? (y_re >>> 5) : -((-y_re) >>> 5), -127, 127));
-    error = exp_bit ? y_im : -y_im;
-
-    model_integ[ch] =
-        clamp(model_integ[ch] + (error <<< (track ? 4 : 6)), -(1 << 21), (1 << 21) - 1);
-    model_phase[ch] = (model_phase[ch] + (error <<< (track ? 8 : 9)) + model_integ[ch]) &
-        24'hFF_FFFF;
 
     gear = 0;
     for (int b = 1; b <= 8; b++) if (model_count[ch] + 1 >= (1 << b)) gear = b;
     abs_re = (y_re < 0) ? -y_re : y_re;
     abs_im = (y_im < 0) ? -y_im : y_im;
+
+    // Magnitude average N, then the error scaled by R(r) 2^(4 - q)
+    mag_gear = (gear > 4) ? 4 : gear;
+    magnitude = ((abs_re > abs_im) ? abs_re : abs_im) + (((abs_re > abs_im) ? abs_im : abs_re) >>> 1);
+    model_mag[ch] = model_mag[ch] + (((magnitude <<< 4) - model_mag[ch]) >>> mag_gear);
+    mag_int = model_mag[ch] >>> 4;
+    if (mag_int == 0) begin
+      error = 0;
+    end else begin
+      q = leading_one(mag_int);
+      r = (q >= 3) ? int'((mag_int >> (q - 3)) & 7) : int'((mag_int << (3 - q)) & 7);
+      scaled = (exp_bit ? y_im : -y_im) * recip_value(r);
+      scaled = (q <= 4) ? (scaled <<< (4 - q)) : (scaled >>> (q - 4));
+      error = clamp(scaled, -32768, 32767);
+    end
+
+    model_integ[ch] =
+        clamp(model_integ[ch] + (error <<< (track ? 1 : 4)), -(1 << 21), (1 << 21) - 1);
+    model_phase[ch] = (model_phase[ch] +
+                       (error <<< ((model_count[ch] < 2) ? 9 : track ? 6 : 8)) +
+                       model_integ[ch]) & 24'hFF_FFFF;
+
     amp_old = model_amp[ch];
     model_amp[ch] = model_amp[ch] + (((abs_re <<< 8) - model_amp[ch]) >>> gear);
     dev = clamp(abs_re - (amp_old >>> 8), -65535, 65535);
@@ -258,11 +307,24 @@ module tb_dd_pll;
 
     exp_freq = int'(16'(side_freq[ch] + (model_integ[ch] >>> (10 + rate[ch]))));
     if (exp_freq >= 32768) exp_freq -= 65536;
+
+    // A settling symbol leaves every field at zero
+    if (settle) begin
+      model_phase[ch] = 0;
+      model_integ[ch] = 0;
+      model_amp[ch] = 0;
+      model_mag[ch] = 0;
+      model_metric[ch] = 0;
+      model_lock[ch] = 0;
+      model_evm[ch] = 0;
+      model_count[ch] = 0;
+      model_slip_ref[ch] = 0;
+    end
   endtask
 
   // Sends one symbol and waits for its result, 16 clocks later
   task automatic send(input int ch, input real re, input real im, input bit clr, input bit track,
-                      input bit reacq);
+                      input bit reacq, input bit settle = 1'b0);
     @(negedge clk);
     s_valid                 = 1'b1;
     s_tag                   = '0;
@@ -278,6 +340,7 @@ module tb_dd_pll;
     s_side                  = '0;
     s_side[`MTK_SIDE_FREQ]  = side_freq[ch][`MTK_FREQ_W-1:0];
     s_side[`MTK_SIDE_RSSI]  = 8'(ch);
+    s_side[`MTK_SIDE_SETTLE] = settle;
     s_i                     = quantize(re);
     s_q                     = quantize(im);
     idx[ch]                 = idx[ch] + 1;
@@ -289,9 +352,9 @@ module tb_dd_pll;
       @(negedge clk);
       jump_phase = dut.phase_reg + jump_amount;
       force dut.phase_reg = jump_phase;
-      repeat (8) @(negedge clk);
+      repeat (12) @(negedge clk);
       release dut.phase_reg;
-      repeat (6) @(negedge clk);
+      repeat (2) @(negedge clk);
       force_jump = 1'b0;
     end else begin
       repeat (15) @(negedge clk);
@@ -313,7 +376,7 @@ module tb_dd_pll;
     out_soft = $signed(m_soft);
 
     model_symbol(ch, $signed(quantize(re)), $signed(quantize(im)),
-                 clr || reacq || (model_gen[ch] != gen[ch]), track,
+                 clr || reacq || (model_gen[ch] != gen[ch]), track, settle,
                  jump_now ? longint'(jump_amount) : 0);
     model_gen[ch] = gen[ch];
     if (out_bit !== exp_bit || out_soft != exp_soft || out_lock !== exp_lock ||
@@ -560,6 +623,58 @@ module tb_dd_pll;
   endtask
 
   // ==========================================================================
+  // Settling symbols restart the loop in any mode
+  // ==========================================================================
+  task automatic run_settle(input int length);
+    real re;
+    real im;
+    bit  settle;
+    bit  track;
+    int  settled = 0;
+    int  relocked = 0;
+    int  since [N];
+    for (int ch = 0; ch < N; ch++) begin
+      new_scenario(ch, 10.0, 0.004);
+      since[ch] = -1;
+    end
+    for (int k = 0; k < length; k++) begin
+      for (int ch = 0; ch < N; ch++) begin
+        next_symbol(ch, 1'b0, re, im);
+        // runs of five settling symbols, zero as the timing unit sends them
+        // or, on odd channels, with the symbol left in
+        settle = (k % 150 >= 100) && (k % 150 < 105) && (k % 300 < 150 || ch % 2 == 0);
+        track  = (k % 600 >= 300);
+        if (settle && ch % 2 == 0) begin
+          re = 0.0;
+          im = 0.0;
+        end
+        send(ch, re, im, k == 0, track, 1'b0, settle);
+        if (settle) begin
+          settled++;
+          since[ch] = 0;
+          if (out_bit !== 1'b0 || out_soft != 0 || out_lock !== 1'b0 || out_slip !== 1'b0) begin
+            $error("seed %0d ch %0d symbol %0d: settling symbol left bit %0d soft %0d lock %0d slip %0d",
+                   seed, ch, k, out_bit, out_soft, out_lock, out_slip);
+            errors++;
+          end
+        end else if (since[ch] >= 0) begin
+          since[ch]++;
+          if (out_lock) begin
+            relocked++;
+            since[ch] = -1;
+          end else if (since[ch] > 40) begin
+            $error("seed %0d ch %0d symbol %0d: no lock within 40 symbols of a restart", seed, ch,
+                   k);
+            errors++;
+            since[ch] = -1;
+          end
+        end
+      end
+    end
+    $display("settle: %0d settling symbols, %0d relocks", settled, relocked);
+  endtask
+
+  // ==========================================================================
   // Reset in the middle of a symbol, then a clear in the first cycle after
   // ==========================================================================
   task automatic run_reset();
@@ -617,6 +732,9 @@ module tb_dd_pll;
     if (!$value$plusargs("mode=%s", mode)) mode = "lock";
     if (!$value$plusargs("snr_db=%f", snr_db)) snr_db = 10.0;
     if (!$value$plusargs("lock_bound=%d", lock_bound)) lock_bound = 40;
+    if (!$value$plusargs("amp_min=%f", amp_min)) amp_min = 2048.0;
+    if (!$value$plusargs("amp_max=%f", amp_max)) amp_max = 4096.0;
+    amp_log = $test$plusargs("amp_log");
     for (int ch = 0; ch < N; ch++) begin
       idx[ch] = 0;
       gen[ch] = 0;
@@ -627,14 +745,16 @@ module tb_dd_pll;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
-    // The m_freq bound is five times the rms jitter of the integrator at the
-    // acquisition gains, about 37 header units at 10 dB
+    // The m_freq bound is about ten times the rms error of the integrator at
+    // 9.6 kbaud and the acquisition gains, 17 header units at 10 dB, at any
+    // amplitude
     case (mode)
       "lock":   run_lock(100, 160, lock_bound, snr_db, 0.004, 180);
       "slip":   run_slip(600, 300);
       "invert": run_invert(3000);
       "snr":    run_snr(snr_db, 1200, 2000);
       "reset":  run_reset();
+      "settle": run_settle(1800);
       default: begin
         $error("unknown mode %s", mode);
         errors++;
