@@ -77,7 +77,8 @@ module mtk_frame_sync #(
   localparam ROW_CRC_LSB = ROW_LENGTH_LSB + LEN_W;
   localparam ROW_INV_BIT = ROW_CRC_LSB + 16;
   localparam ROW_CLIP_BIT = ROW_INV_BIT + 1;
-  localparam ROW_GEN_LSB = ROW_CLIP_BIT + 1;
+  localparam ROW_SETTLED_BIT = ROW_CLIP_BIT + 1;
+  localparam ROW_GEN_LSB = ROW_SETTLED_BIT + 1;
   localparam ROW_W = ROW_GEN_LSB + `MTK_GEN_W;
 
   // ==========================================================================
@@ -118,6 +119,7 @@ module mtk_frame_sync #(
   wire             discard = tag_reg[`MTK_TAG_DISCARD];
   wire             reacquire = tag_reg[`MTK_TAG_REACQ];
   wire             squelch = side_reg[`MTK_SIDE_SQ];
+  wire             settle = side_reg[`MTK_SIDE_SETTLE];
 
   // ==========================================================================
   // Context bank
@@ -223,6 +225,7 @@ module mtk_frame_sync #(
   reg  [       15:0] crc_reg;
   reg                inv_reg;
   reg                clip_reg;
+  reg                settled_reg;
   reg                dotting_reg;
   reg                hit_normal_reg;
   reg                hit_inverted_reg;
@@ -245,6 +248,7 @@ module mtk_frame_sync #(
       crc_reg          <= row_reg[ROW_CRC_LSB+:16];
       inv_reg          <= row_reg[ROW_INV_BIT];
       clip_reg         <= row_reg[ROW_CLIP_BIT];
+      settled_reg      <= row_reg[ROW_SETTLED_BIT];
       dotting_reg      <= dotting;
       hit_normal_reg   <= hit_normal;
       hit_inverted_reg <= hit_inverted;
@@ -267,7 +271,10 @@ module mtk_frame_sync #(
   );
 
   wire sync_hit = hit_normal_reg || hit_inverted_reg;
-  wire start = !in_frame && sync_hit && squelch && lock_reg && !tag_reg[`MTK_TAG_CFGPEND];
+  // LOCK does not gate sync found, because the dotting run already shows that
+  // the decisions are right
+  wire start = !in_frame && sync_hit && squelch && !tag_reg[`MTK_TAG_CFGPEND];
+  wire search_restart = dotting_reg || settle;
   wire byte_done = (count_reg[2:0] == 3'd7);
   wire crc_done = (count_reg == 4'd15);
   wire [LOST_W-1:0] lost_count = (lock_reg && squelch) ? {LOST_W{1'b0}} : lost_reg + 1'b1;
@@ -277,8 +284,14 @@ module mtk_frame_sync #(
   wire frame_abort = slip_abort || lost_abort || length_abort;
   wire frame_end = (state_reg == ST_CRC) && crc_done && !frame_abort;
   wire payload_byte = (state_reg == ST_PAYLOAD) && byte_done && !frame_abort;
-  wire search_timeout = (state_reg == ST_SEARCH) && !start && !dotting_reg &&
+  wire search_timeout = (state_reg == ST_SEARCH) && !start && !search_restart &&
       (timer_reg >= SEARCH_TIMEOUT);
+
+  // Only a search that saw SETTLE reacquires at its timeout. Any other leaves
+  // the estimator in WAIT, and its REACQ, 8 beats late, could discard an
+  // estimate that lands meanwhile.
+  wire search_begins = (state_reg == ST_IDLE) && (squelch || search_restart) && !start;
+  wire settled_next = settle || (settled_reg && !search_begins);
 
   reg [STATE_W-1:0] state_next;
   reg [TIMER_W-1:0] timer_next;
@@ -300,7 +313,7 @@ module mtk_frame_sync #(
     clip_next   = clip_reg || side_reg[`MTK_SIDE_CLIP];
     case (state_reg)
       ST_IDLE, ST_SEARCH: begin
-        timer_next = (state_reg == ST_IDLE || dotting_reg) ? {{(TIMER_W - 1) {1'b0}}, 1'b1} :
+        timer_next = (state_reg == ST_IDLE || search_restart) ? {{(TIMER_W - 1) {1'b0}}, 1'b1} :
             timer_reg + 1'b1;
         if (start) begin
           state_next = ST_LENGTH;
@@ -312,7 +325,7 @@ module mtk_frame_sync #(
         end else if (search_timeout) begin
           state_next = ST_IDLE;
         end else if (state_reg == ST_IDLE) begin
-          state_next = (squelch || dotting_reg) ? ST_SEARCH : ST_IDLE;
+          state_next = (squelch || search_restart) ? ST_SEARCH : ST_IDLE;
         end
       end
       ST_LENGTH: begin
@@ -373,7 +386,8 @@ module mtk_frame_sync #(
                                       payload_byte ? `MTK_FR_BYTE :
                                       `MTK_FR_START;
 
-  wire reacq_event = frame_end || frame_abort || search_timeout || (slip_reg && !clear);
+  wire reacq_event = frame_end || frame_abort || (search_timeout && settled_reg) ||
+      (slip_reg && !clear);
   wire config_event = tag_reg[`MTK_TAG_CFGPEND] && !busy_next;
   wire event_any = config_event || reacq_event || start;
   wire [`MTK_IDX_W-1:0] sample_index = tag_reg[`MTK_TAG_IDX];
@@ -442,6 +456,7 @@ module mtk_frame_sync #(
       row_wr_data_reg[ROW_CRC_LSB+:16]         <= crc_next;
       row_wr_data_reg[ROW_INV_BIT]             <= inv_next;
       row_wr_data_reg[ROW_CLIP_BIT]            <= clip_next;
+      row_wr_data_reg[ROW_SETTLED_BIT]         <= settled_next;
       row_wr_data_reg[ROW_GEN_LSB+:`MTK_GEN_W] <= tag_reg[`MTK_TAG_GEN];
     end
   end

@@ -17,8 +17,10 @@ module mtk_frame_sync_checker #(
     input wire [   `MTK_CH_W-1:0] fr_channel,
     input wire [`MTK_FR_OP_W-1:0] fr_op,
     input wire [ `MTK_BIDX_W-1:0] fr_index,
+    input wire [`MTK_ABORT_W-1:0] fr_abort,
     input wire                    st_valid,
-    input wire [   `MTK_CH_W-1:0] st_channel
+    input wire [   `MTK_CH_W-1:0] st_channel,
+    input wire                    st_busy
 );
 
   localparam SLOT = 16;
@@ -174,6 +176,38 @@ module mtk_frame_sync_checker #(
         $time
     );
 
+  // ==========================================================================
+  // Events and status with the records
+  // ==========================================================================
+  // Records, events and status of a symbol leave in the same cycle
+  property p_start_tracks;
+    @(posedge clk) disable iff (!rst_n)
+      fr_valid && fr_op == `MTK_FR_START |-> ev_valid && ev_code == `MTK_EV_TRACK && st_busy;
+  endproperty
+  a_start_tracks :
+  assert property (p_start_tracks)
+  else $error("mtk_frame_sync: START without TRACK or busy status at %0t", $time);
+
+  property p_end_reacquires;
+    @(posedge clk) disable iff (!rst_n)
+      fr_valid && (fr_op == `MTK_FR_END || fr_op == `MTK_FR_ABORT && fr_abort != `MTK_ABORT_CLEAR)
+      |-> ev_valid && (ev_code == `MTK_EV_REACQ || ev_code == `MTK_EV_CONFIG);
+  endproperty
+  a_end_reacquires :
+  assert property (p_end_reacquires)
+  else $error("mtk_frame_sync: END or ABORT without REACQ at %0t", $time);
+
+  // An abort by a clear runs its symbol from the reset state, which can
+  // start a search, so it is left out
+  property p_end_idles;
+    @(posedge clk) disable iff (!rst_n)
+      fr_valid && (fr_op == `MTK_FR_END || fr_op == `MTK_FR_ABORT && fr_abort != `MTK_ABORT_CLEAR)
+      |-> st_valid && !st_busy;
+  endproperty
+  a_end_idles :
+  assert property (p_end_idles)
+  else $error("mtk_frame_sync: channel busy after END or ABORT at %0t", $time);
+
 endmodule
 
 bind mtk_frame_sync mtk_frame_sync_checker #(
@@ -190,6 +224,8 @@ bind mtk_frame_sync mtk_frame_sync_checker #(
     .fr_channel(fr_channel),
     .fr_op     (fr_op),
     .fr_index  (fr_index),
+    .fr_abort  (fr_abort),
     .st_valid  (st_valid),
-    .st_channel(st_channel)
+    .st_channel(st_channel),
+    .st_busy   (st_busy)
 );

@@ -116,6 +116,7 @@ module tb_frame_sync;
     bit sq;
     bit slip;
     bit clip;
+    bit settle;
     bit clr;
     bit discard;
     bit cfgpend;
@@ -168,6 +169,7 @@ module tb_frame_sync;
     s.sq = sq;
     s.slip = 1'b0;
     s.clip = 1'b0;
+    s.settle = 1'b0;
     s.clr = 1'b0;
     s.discard = 1'b0;
     s.cfgpend = 1'b0;
@@ -298,6 +300,7 @@ module tb_frame_sync;
     s_side[`MTK_SIDE_RSSI]   = 8'(idx[ch] * 3 + ch);
     s_side[`MTK_SIDE_SQ]     = s.sq;
     s_side[`MTK_SIDE_CLIP]   = s.clip;
+    s_side[`MTK_SIDE_SETTLE] = s.settle;
     s_side[`MTK_SIDE_FREQ]   = 16'hDEAD;
     s_bit                    = s.data;
     s_soft                   = s.data ? 8'd100 : -8'sd100;
@@ -642,7 +645,8 @@ module tb_frame_sync;
     stream[2][sync_at+24].busy = 0;
     stream[2] = stream[2][0:sync_at+24];
     add_idle(2, 3, 1'b0);
-    // channel 3: squelch open, no sync word: search timeout after 128 symbols
+    // channel 3: squelch open, no sync word: search timeout after 128
+    // symbols, without REACQ because no SETTLE fell in the search
     add_idle(3, 3, 1'b0);
     for (int k = 0; k < 127; k++) begin
       sym_t s = idle_symbol(k % 3 == 0, 1'b1);
@@ -652,7 +656,6 @@ module tb_frame_sync;
     begin
       sym_t s = idle_symbol(1'b1, 1'b0);
       s.busy = 0;
-      s.ev_code = `MTK_EV_REACQ;
       stream[3].push_back(s);
     end
     add_idle(3, 3, 1'b0);
@@ -676,10 +679,168 @@ module tb_frame_sync;
     begin
       sym_t s = idle_symbol(1'b1, 1'b0);
       s.busy = 0;
-      s.ev_code = `MTK_EV_REACQ;
       stream[3].push_back(s);
     end
     add_idle(3, 3, 1'b0);
+    run_streams();
+    clear_all();
+  endtask
+
+  // LOCK does not gate sync found, only the frame timeout
+  task automatic test_no_lock();
+    byte unsigned payload[];
+    int sync_at;
+    int first;
+    for (int ch = 0; ch < N; ch++) set_config(ch, 8, 1);
+    random_payload(payload, 5);
+    // channels 0 and 1: lock low through the preamble, the sync word and the
+    // first 15 symbols of the frame, which is delivered
+    for (int ch = 0; ch < 2; ch++) begin
+      add_idle(ch, 3, 1'b0);
+      first = stream[ch].size();
+      add_frame(ch, payload, ch == 1, 1'b0, 5, 0, 0, sync_at);
+      for (int k = first; k <= sync_at + 15; k++) stream[ch][k].lock = 1'b0;
+      add_idle(ch, 3, 1'b0);
+    end
+    // channel 2: lock low from the preamble on, TIMEOUT at the 16th symbol
+    // after sync found
+    add_idle(2, 3, 1'b0);
+    first = stream[2].size();
+    add_frame(2, payload, 1'b0, 1'b0, 5, 0, 0, sync_at);
+    for (int k = first; k < stream[2].size(); k++) stream[2][k].lock = 1'b0;
+    for (int k = sync_at + 1; k < stream[2].size(); k++) begin
+      stream[2][k].rec_op  = NONE;
+      stream[2][k].ev_code = NONE;
+      stream[2][k].busy    = NONE;
+    end
+    stream[2][sync_at+16].rec_op = `MTK_FR_ABORT;
+    stream[2][sync_at+16].rec_abort = `MTK_ABORT_TIMEOUT;
+    stream[2][sync_at+16].ev_code = `MTK_EV_REACQ;
+    stream[2][sync_at+16].busy = 0;
+    stream[2] = stream[2][0:sync_at+16];
+    add_idle(2, 3, 1'b0);
+    // channel 3: lock low and the squelch closed at the sync word, no frame
+    add_idle(3, 3, 1'b0);
+    first = stream[3].size();
+    add_frame(3, payload, 1'b0, 1'b0, 5, 0, 0, sync_at);
+    for (int k = first; k < stream[3].size(); k++) begin
+      stream[3][k].lock    = 1'b0;
+      stream[3][k].sq      = (k != sync_at);
+      stream[3][k].rec_op  = NONE;
+      stream[3][k].ev_code = NONE;
+      stream[3][k].busy    = (k < sync_at) ? 1 : NONE;
+    end
+    add_idle_searching(3, 3);
+    run_streams();
+    clear_all();
+  endtask
+
+  // SETTLE starts a search and restarts its timer
+  task automatic test_settle();
+    byte unsigned payload[];
+    int sync_at;
+    for (int ch = 0; ch < N; ch++) set_config(ch, 8, 1);
+    random_payload(payload, 2);
+    // channel 0: squelch closed, five settling symbols start the search, which
+    // times out 127 symbols after the last of them
+    add_idle(0, 3, 1'b0);
+    for (int k = 0; k < 5; k++) begin
+      sym_t s = idle_symbol(1'b0, 1'b0);
+      s.settle = 1'b1;
+      s.busy = 1;
+      stream[0].push_back(s);
+    end
+    for (int k = 0; k < 127; k++) begin
+      sym_t s = idle_symbol(k % 3 == 0, 1'b0);
+      s.busy = (k < 126) ? 1 : 0;
+      s.ev_code = (k < 126) ? NONE : `MTK_EV_REACQ;
+      stream[0].push_back(s);
+    end
+    add_idle(0, 3, 1'b0);
+    // channel 1: squelch open on noise, settling symbols 100 symbols into the
+    // search restart its timer, then a frame is found
+    add_idle(1, 2, 1'b0);
+    for (int k = 0; k < 100; k++) begin
+      sym_t s = idle_symbol(k % 3 == 0, 1'b1);
+      s.busy = 1;
+      stream[1].push_back(s);
+    end
+    for (int k = 0; k < 5; k++) begin
+      sym_t s = idle_symbol(1'b0, 1'b1);
+      s.settle = 1'b1;
+      s.busy = 1;
+      stream[1].push_back(s);
+    end
+    for (int k = 0; k < 60; k++) begin
+      sym_t s = idle_symbol(k % 3 == 0, 1'b1);
+      s.busy = 1;
+      stream[1].push_back(s);
+    end
+    add_frame(1, payload, 1'b1, 1'b0, 2, 0, 0, sync_at);
+    add_idle(1, 3, 1'b0);
+    // channel 2: a search that noise opened times out quietly two symbols
+    // before an estimate lands, so no REACQ can discard it, and the burst
+    // after the estimate is found. Settling symbols inside the frame change
+    // nothing.
+    add_idle(2, 2, 1'b0);
+    for (int k = 0; k < 128; k++) begin
+      sym_t s = idle_symbol(k % 3 == 0, 1'b1);
+      s.busy = (k < 127) ? 1 : 0;
+      stream[2].push_back(s);
+    end
+    for (int k = 0; k < 7; k++) begin
+      sym_t s = idle_symbol(k % 3 == 0, 1'b1);
+      s.settle = (k >= 2);
+      s.busy = 1;
+      stream[2].push_back(s);
+    end
+    add_frame(2, payload, 1'b0, 1'b0, 2, 0, 0, sync_at);
+    for (int k = sync_at + 3; k < sync_at + 8; k++) stream[2][k].settle = 1'b1;
+    add_idle(2, 3, 1'b0);
+    // channel 3: squelch open, the timeout comes 127 symbols after the last
+    // settling symbol
+    add_idle(3, 2, 1'b0);
+    for (int k = 0; k < 50; k++) begin
+      sym_t s = idle_symbol(k % 3 == 0, 1'b1);
+      s.busy = 1;
+      s.settle = (k == 20);
+      stream[3].push_back(s);
+    end
+    for (int k = 0; k < 98; k++) begin
+      sym_t s = idle_symbol(k % 3 == 0, 1'b1);
+      s.busy = (k < 97) ? 1 : 0;
+      s.ev_code = (k < 97) ? NONE : `MTK_EV_REACQ;
+      stream[3].push_back(s);
+    end
+    add_idle(3, 3, 1'b0);
+    run_streams();
+    clear_all();
+  endtask
+
+  // A search that noise opened times out quietly just before an estimate
+  // lands, so no REACQ can arrive after the estimate and discard it
+  task automatic test_race();
+    byte unsigned payload[];
+    int sync_at;
+    for (int ch = 0; ch < N; ch++) begin
+      set_config(ch, 8, 1);
+      random_payload(payload, 3);
+      add_idle(ch, 2, 1'b0);
+      for (int k = 0; k < 128; k++) begin
+        sym_t s = idle_symbol(k % 3 == 0, 1'b1);
+        s.busy = (k < 127) ? 1 : 0;
+        stream[ch].push_back(s);
+      end
+      // the estimate lands 0 to 3 symbols after the timeout
+      for (int k = 0; k < ch + 5; k++) begin
+        sym_t s = idle_symbol(k % 3 == 0, 1'b1);
+        s.settle = (k >= ch);
+        s.busy = 1;
+        stream[ch].push_back(s);
+      end
+      add_frame(ch, payload, ch % 2 == 1, 1'b0, 3, 0, 0, sync_at);
+      add_idle(ch, 3, 1'b0);
+    end
     run_streams();
     clear_all();
   endtask
@@ -961,6 +1122,9 @@ module tb_frame_sync;
       "timeout":     test_timeout();
       "slip_clear":  test_slip_clear();
       "config":      test_config();
+      "no_lock":     test_no_lock();
+      "settle":      test_settle();
+      "race":        test_race();
       "noise":       test_noise(symbols, dot_run, sync_err, max_starts);
       "random":      test_random(frames);
       "reset":       test_reset();
@@ -974,6 +1138,9 @@ module tb_frame_sync;
         test_timeout();
         test_slip_clear();
         test_config();
+        test_no_lock();
+        test_settle();
+        test_race();
       end
       default: begin
         $error("unknown mode %s", mode);
