@@ -159,9 +159,11 @@ timing      ``mtk_fll_timing``            Timing phase and integrator,
                                           Farrow history
 fll         ``mtk_fll_timing``            FLL error history (section 7)
 pll         ``mtk_dd_pll``                Phase, frequency integrator,
-                                          lock, EVM, slip tracker
+                                          magnitude average, lock, EVM,
+                                          slip tracker
 sync        ``mtk_frame_sync``            State, bit history, counters,
-                                          length, CRC, partial byte
+                                          length, CRC, partial byte,
+                                          estimate flag of the search
 ==========  ============================  ================================
 
 The row widths are listed below, per channel, for ``NUM_CHANNELS`` = 128.
@@ -181,7 +183,7 @@ timing                      205           SRAM macros
 fll history                 74            Two-port SRAM macros
 freq_est                    416           SRAM macros
 pll                         160           SRAM macros
-sync                        95            SRAM macros
+sync                        96            SRAM macros
 Total of the context        1,876
 registers (``mtk_regs``)    111           Four 256 x 32 two-port macros
 ==========================  ============  ==================================

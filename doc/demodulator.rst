@@ -861,8 +861,9 @@ a symbol whose tag GEN differs is treated as a clear, so a clear takes effect
 even when its own symbol did not reach the PLL. A symbol with SETTLE set in
 the side band (section 6.4) leaves every field at zero after it, so the
 first clean symbol after the carrier estimate starts the loop from its reset
-state. Such a symbol leaves with ``m_bit`` 0, ``m_soft`` 0, ``m_lock`` 0 and
-no slip.
+state. The PLL takes such a symbol as zero, whatever its value, so it
+leaves with ``m_bit`` 0, ``m_soft`` 0, ``m_lock`` 0, ``m_snr`` 0, ``m_freq``
+equal to the side FREQ and no slip.
 
 ===========  ===============================  ================================
 State        Unit and range                   Meaning
@@ -1209,8 +1210,8 @@ Parameter           Value            Meaning
 9.1 Context per channel
 -----------------------
 
-The acquisition of sections 3.4, 4.4 and 7.1 changes the context rows listed
-below. The other rows keep their widths as built.
+The acquisition of sections 3.4, 4.4, 7.1 and 8.3 changes the context rows
+listed below. The other rows keep their widths as built.
 
 ==========================  ========  ========  ===============================
 Bank                        Before    After     Change
@@ -1219,6 +1220,7 @@ agc                         62        61        Squelch state moves out
 burst (new)                 n/a       26        In-band average B, squelch
 freq_est                    416       227       Leaky sums, no sample history
 pll                         160       180       Magnitude average N
+sync                        95        96        Search saw SETTLE
 Total of all banks          1,904     1,760
 ==========================  ========  ========  ===============================
 
