@@ -30,6 +30,7 @@ module mtk_filter_array #(
     output wire [`MTK_FILT_W-1:0] m_wide_b_q,
 
     output wire                     m_lag_valid,
+    output wire [2*`MTK_LINE_W-1:0] m_lag0,
     output wire [2*`MTK_LINE_W-1:0] m_lag1,
     output wire [2*`MTK_LINE_W-1:0] m_lag4,
     output wire [2*`MTK_LINE_W-1:0] m_lag16
@@ -158,11 +159,13 @@ module mtk_filter_array #(
       .s_valid   (s_valid),
       .s_channel (s_channel[CH_ADDR_W-1:0]),
       .s_clear   (s_tag[`MTK_TAG_CLR]),
+      .s_narrow  (s_tag[`MTK_TAG_RATE] == `MTK_RATE_9K6),
       .s_i       (s_i),
       .s_q       (s_q),
       .operands_i(operands_i),
       .operands_q(operands_q),
       .lag_valid (m_lag_valid),
+      .lag0      (m_lag0),
       .lag1      (m_lag1),
       .lag4      (m_lag4),
       .lag16     (m_lag16)

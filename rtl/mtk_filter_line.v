@@ -15,6 +15,7 @@ module mtk_filter_line #(
     input wire                 s_valid,
     input wire [CH_ADDR_W-1:0] s_channel,
     input wire                 s_clear,
+    input wire                 s_narrow,
     input wire [   LINE_W-1:0] s_i,
     input wire [   LINE_W-1:0] s_q,
 
@@ -22,6 +23,7 @@ module mtk_filter_line #(
     output wire [33*PRE_W-1:0] operands_q,
 
     output wire                lag_valid,
+    output wire [2*LINE_W-1:0] lag0,
     output wire [2*LINE_W-1:0] lag1,
     output wire [2*LINE_W-1:0] lag4,
     output wire [2*LINE_W-1:0] lag16
@@ -70,12 +72,14 @@ module mtk_filter_line #(
   // Sample of the slot
   reg [CH_ADDR_W-1:0] channel_reg;
   reg                 clear_reg;
+  reg                 narrow_reg;
   reg [ SAMPLE_W-1:0] input_reg;
 
   always @(posedge clk) begin
     if (s_valid) begin
       channel_reg <= s_channel;
       clear_reg   <= s_clear;
+      narrow_reg  <= s_narrow;
       input_reg   <= {s_q, s_i};
     end
   end
@@ -163,11 +167,91 @@ module mtk_filter_line #(
   // Pair 8 is added at stage 2, when w[8] is no longer on the read port
   assign window[8] = row_a_reg[7*SAMPLE_W+:SAMPLE_W];
 
-  // Lagged samples of the carrier estimator at stage 2
+  // ==========================================================================
+  // Band-limited samples of the carrier estimator and the burst detector
+  // ==========================================================================
+  // z0 takes w[0..8], ready at stage 1, and is summed at stage 2. z1, z4 and
+  // z16 take w[1..9], w[4..12] and w[16..24], which need row B, and are
+  // summed at stage 3. Below 9.6 kbaud each is the first sample of its taps.
+  localparam BAND_TAPS = 9;
+  localparam BAND_OUTPUTS = 4;
+
+  wire [BAND_TAPS*SAMPLE_W-1:0] band_taps[0:BAND_OUTPUTS-1];
+  wire [BAND_OUTPUTS-1:0] band_load = {stage2_reg, stage2_reg, stage2_reg, stage1_reg};
+  wire [SAMPLE_W-1:0] band_out[0:BAND_OUTPUTS-1];
+
+  assign band_taps[0] = {row_data[0+:8*SAMPLE_W], input_reg};
+  assign band_taps[1] = {row_data[0+:SAMPLE_W], row_a_reg[0+:8*SAMPLE_W]};
+  assign band_taps[2] = {row_data[0+:4*SAMPLE_W], row_a_reg[3*SAMPLE_W+:5*SAMPLE_W]};
+  assign band_taps[3] = row_data[7*SAMPLE_W+:9*SAMPLE_W];
+
+  genvar b;
+  genvar c;
+  genvar t;
+  generate
+    for (b = 0; b < BAND_OUTPUTS; b = b + 1) begin : g_band
+      for (c = 0; c < 2; c = c + 1) begin : g_component
+        localparam SUM_W = 17;
+        localparam SHIFTED_W = SUM_W - 6;
+        localparam [SHIFTED_W-1:0] HIGH = 11'sd511;
+        localparam [SHIFTED_W-1:0] LOW = -11'sd511;
+
+        wire [PRE_W-1:0] tap[0:BAND_TAPS-1];
+
+        for (t = 0; t < BAND_TAPS; t = t + 1) begin : g_tap
+          wire [LINE_W-1:0] value = band_taps[b][t*SAMPLE_W+c*LINE_W+:LINE_W];
+          assign tap[t] = {value[LINE_W-1], value};
+        end
+
+        // Pre-adds of the symmetric pairs around the centre tap
+        reg [PRE_W-1:0] outer_reg;
+        reg [PRE_W-1:0] second_reg;
+        reg [PRE_W-1:0] third_reg;
+        reg [PRE_W-1:0] inner_reg;
+        reg [PRE_W-1:0] centre_reg;
+        reg             narrow_band_reg;
+
+        always @(posedge clk) begin
+          if (band_load[b]) begin
+            outer_reg       <= narrow_reg ? tap[0] + tap[8] : {PRE_W{1'b0}};
+            second_reg      <= narrow_reg ? tap[1] + tap[7] : {PRE_W{1'b0}};
+            third_reg       <= narrow_reg ? tap[2] + tap[6] : {PRE_W{1'b0}};
+            inner_reg       <= narrow_reg ? tap[3] + tap[5] : {PRE_W{1'b0}};
+            centre_reg      <= narrow_reg ? tap[4] : tap[0];
+            narrow_band_reg <= narrow_reg;
+          end
+        end
+
+        // h = (-3, -4, 4, 20, 30, 20, 4, -4, -3), plus half, shifted by 6 and
+        // saturated to -511 to 511
+        wire [SUM_W-1:0] outer = {{(SUM_W - PRE_W) {outer_reg[PRE_W-1]}}, outer_reg};
+        wire [SUM_W-1:0] second = {{(SUM_W - PRE_W) {second_reg[PRE_W-1]}}, second_reg};
+        wire [SUM_W-1:0] third = {{(SUM_W - PRE_W) {third_reg[PRE_W-1]}}, third_reg};
+        wire [SUM_W-1:0] inner = {{(SUM_W - PRE_W) {inner_reg[PRE_W-1]}}, inner_reg};
+        wire [SUM_W-1:0] centre = {{(SUM_W - PRE_W) {centre_reg[PRE_W-1]}}, centre_reg};
+        // The fraction bits and the sign of the limited value go unused
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [SUM_W-1:0] band_sum = (inner << 4) + (inner << 2) + (centre << 5) - (centre << 1) +
+            (third << 2) - (second << 2) - (outer << 1) - outer + 17'd32;
+        wire signed [SHIFTED_W-1:0] shifted = band_sum[SUM_W-1:6];
+        wire [SHIFTED_W-1:0] limited = (shifted > $signed(
+            HIGH
+        )) ? HIGH : (shifted < $signed(
+            LOW
+        )) ? LOW : shifted;
+        /* verilator lint_on UNUSEDSIGNAL */
+
+        assign band_out[b][c*LINE_W+:LINE_W] = narrow_band_reg ? limited[LINE_W-1:0] :
+            centre_reg[LINE_W-1:0];
+      end
+    end
+  endgenerate
+
   assign lag_valid = stage2_reg;
-  assign lag1      = row_a_reg[0+:SAMPLE_W];
-  assign lag4      = row_a_reg[3*SAMPLE_W+:SAMPLE_W];
-  assign lag16     = window[16];
+  assign lag0      = band_out[0];
+  assign lag1      = band_out[1];
+  assign lag4      = band_out[2];
+  assign lag16     = band_out[3];
 
   // ==========================================================================
   // Pre-adders

@@ -19,6 +19,7 @@ module mtk_filter_array_checker #(
     input wire             bank_rd_en,
     input wire             bank_wr_en,
     input wire             m_lag_valid,
+    input wire [LAG_W-1:0] m_lag0,
     input wire [LAG_W-1:0] m_lag1,
     input wire [LAG_W-1:0] m_lag4,
     input wire [LAG_W-1:0] m_lag16
@@ -133,9 +134,12 @@ module mtk_filter_array_checker #(
   else
     $error("mtk_filter_array: m_lag_valid not %0d cycles after s_valid at %0t", LAG_DELAY, $time);
 
+  // z0 comes with m_lag_valid, z1, z4 and z16 a clock later
   property p_lag_known;
     @(posedge clk) disable iff (!rst_n) m_lag_valid |-> !$isunknown(
-        {m_lag1, m_lag4, m_lag16}
+        m_lag0
+    ) ##1 !$isunknown(
+        {m_lag0, m_lag1, m_lag4, m_lag16}
     );
   endproperty
   a_lag_known :
@@ -155,6 +159,7 @@ bind mtk_filter_array mtk_filter_array_checker #(
     .bank_rd_en (u_line.bank_rd_en),
     .bank_wr_en (u_line.bank_wr_en),
     .m_lag_valid(m_lag_valid),
+    .m_lag0     (m_lag0),
     .m_lag1     (m_lag1),
     .m_lag4     (m_lag4),
     .m_lag16    (m_lag16)

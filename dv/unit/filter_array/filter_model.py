@@ -7,15 +7,16 @@ algorithm, section 5, and the vector files that the testbench replays.
 
 Each vector line is one 4-sps sample, in hexadecimal:
 
-    gap tag side i q mf_i mf_q na_i na_q nb_i nb_q wa_i wa_q wb_i wb_q lag1 lag4 lag16
+    gap tag side i q mf_i mf_q na_i na_q nb_i nb_q wa_i wa_q wb_i wb_q z0 z1 z4 z16
 
 gap is the number of clocks from the previous s_valid. A gap of 0 lets the
 testbench choose a random gap of at least 16, and RESET_GAP asks it to reset
 the unit while the previous sample is in flight and to present this sample
 in the first cycle after the reset. Outputs are 16-bit two's complement. The
-lagged samples x(n - 1), x(n - 4) and x(n - 16) of the carrier estimator
-(section 4.4.5) are 20 bits each, Q in the upper 10 bits, zero before a
-clear.
+samples z0, z1, z4 and z16 of the carrier estimator (section 4.4.1) are 20
+bits each, Q in the upper 10 bits: at 9.6 kbaud (RATE 0 in the tag) the
+nine-tap band limit over the line, otherwise x(n), x(n - 1), x(n - 4) and
+x(n - 16), with the line zero before a clear.
 """
 
 import argparse
@@ -40,8 +41,11 @@ SHIFT = {"mf": 7, "narrow": 8, "wide": 6}
 TAG_W = 86
 TAG_CH_LSB = 0
 TAG_CLR = 63
+TAG_RATE_LSB = 59
 SIDE_W = 27
-LAGS = (1, 4, 16)
+LAGS = (0, 1, 4, 16)
+BAND = (-3, -4, 4, 20, 30, 20, 4, -4, -3)
+BAND_LIMIT = 511
 
 OUT_NAMES = ["mf", "na", "nb", "wa", "wb"]
 RESET_GAP = 0xFF
@@ -95,6 +99,15 @@ def round_clip(acc, shift):
     return max(-(1 << (OUT_W - 1)), min((1 << (OUT_W - 1)) - 1, value))
 
 
+def band_limit(window, lag):
+    """zk of the demodulation algorithm, section 4.4.1, at 9.6 kbaud."""
+    out = []
+    for part in range(2):
+        total = sum(h * window[lag + k][part] for k, h in enumerate(BAND))
+        out.append(max(-BAND_LIMIT, min(BAND_LIMIT, (total + 32) >> 6)))
+    return tuple(out)
+
+
 class FilterModel:
     """Per-channel history and direct-form convolution."""
 
@@ -102,7 +115,7 @@ class FilterModel:
         self.taps = coefficients()
         self.history = {}
 
-    def step(self, channel, clear, i, q):
+    def step(self, channel, clear, i, q, narrow=False):
         if clear or channel not in self.history:
             assert clear, "first sample of a channel must clear"
             self.history[channel] = [(0, 0)] * (TAPS - 1)
@@ -115,7 +128,7 @@ class FilterModel:
             acc_i = sum(h[j] * window[j][0] for j in range(TAPS))
             acc_q = sum(h[j] * window[j][1] for j in range(TAPS))
             out[name] = (round_clip(acc_i, shift_of(name)), round_clip(acc_q, shift_of(name)))
-        out["lags"] = [window[lag] for lag in LAGS]
+        out["lags"] = [band_limit(window, lag) if narrow else window[lag] for lag in LAGS]
         return out
 
 
@@ -159,7 +172,8 @@ class Writer:
         tag |= channel << TAG_CH_LSB
         tag |= int(bool(clear)) << TAG_CLR
         side = int(self.rng.integers(0, 1 << SIDE_W))
-        out = self.model.step(channel, clear, i, q)
+        narrow = ((tag >> TAG_RATE_LSB) & 3) == 0
+        out = self.model.step(channel, clear, i, q, narrow)
         self.peaks.append(out["mf"])
         mask16 = (1 << OUT_W) - 1
         mask10 = (1 << LINE_W) - 1

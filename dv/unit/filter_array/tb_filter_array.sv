@@ -10,7 +10,7 @@ module tb_filter_array #(
   localparam LATENCY = 18;
   localparam SLOT = `MTK_SLOT_CYCLES;
   localparam OUTPUTS = 10;
-  localparam LAGS = 3;
+  localparam LAGS = 4;
   localparam LAG_DELAY = 2;
   localparam MAX_VECTORS = 4096;
   localparam WATCHDOG_CYCLES = 200000;
@@ -61,9 +61,10 @@ module tb_filter_array #(
       .m_wide_b_i  (m_out[8]),
       .m_wide_b_q  (m_out[9]),
       .m_lag_valid (m_lag_valid),
-      .m_lag1      (m_lag[0]),
-      .m_lag4      (m_lag[1]),
-      .m_lag16     (m_lag[2])
+      .m_lag0      (m_lag[0]),
+      .m_lag1      (m_lag[1]),
+      .m_lag4      (m_lag[2]),
+      .m_lag16     (m_lag[3])
   );
 
   // ==========================================================================
@@ -89,10 +90,10 @@ module tb_filter_array #(
   logic [`MTK_LINE_W-1:0] vec_q[MAX_VECTORS];
   logic [`MTK_FILT_W-1:0] vec_out[MAX_VECTORS][OUTPUTS];
   logic [2*`MTK_LINE_W-1:0] vec_lag[MAX_VECTORS][LAGS];
-  int lag_names[LAGS] = '{1, 4, 16};
+  int lag_names[LAGS] = '{0, 1, 4, 16};
 
   // The file order of outputs is mf, narrow a, narrow b, wide a, wide b,
-  // then the lagged samples
+  // then z0, z1, z4 and z16
   task automatic load_vectors(input string path);
     int fd;
     int got;
@@ -105,7 +106,7 @@ module tb_filter_array #(
     )) begin
       got = $fscanf(
           fd,
-          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
           vec_gap[vector_count],
           vec_tag[vector_count],
           vec_side[vector_count],
@@ -123,9 +124,10 @@ module tb_filter_array #(
           value[9],
           lag[0],
           lag[1],
-          lag[2]
+          lag[2],
+          lag[3]
       );
-      if (got == 18) begin
+      if (got == 19) begin
         for (int k = 0; k < OUTPUTS; k++) vec_out[vector_count][k] = value[k];
         for (int k = 0; k < LAGS; k++) vec_lag[vector_count][k] = lag[k];
         vector_count++;
@@ -249,6 +251,17 @@ module tb_filter_array #(
     end
   end
 
+  // z0 is checked with m_lag_valid and z1, z4 and z16 in the next cycle
+  int late_sample = -1;
+
+  task automatic compare_lag(input int n, input int k);
+    if (m_lag[k] !== vec_lag[n][k]) begin
+      $error("seed %0d cycle %0d: sample %0d channel %0d z%0d = %h, expected %h", seed, cycle, n,
+             vec_tag[n][`MTK_TAG_CH], lag_names[k], m_lag[k], vec_lag[n][k]);
+      errors++;
+    end
+  endtask
+
   task automatic check_lags;
     int n;
     if (lag_sample.size() == 0 || lag_cycle[0] != cycle) begin
@@ -259,14 +272,16 @@ module tb_filter_array #(
     n = lag_sample.pop_front();
     void'(lag_cycle.pop_front());
     lags_checked <= lags_checked + 1;
-    for (int k = 0; k < LAGS; k++) begin
-      if (m_lag[k] !== vec_lag[n][k]) begin
-        $error("seed %0d cycle %0d: sample %0d channel %0d x(n - %0d) = %h, expected %h", seed,
-               cycle, n, vec_tag[n][`MTK_TAG_CH], lag_names[k], m_lag[k], vec_lag[n][k]);
-        errors++;
-      end
-    end
+    compare_lag(n, 0);
+    late_sample = n;
   endtask
+
+  always @(posedge clk) begin
+    if (late_sample >= 0 && !m_lag_valid) begin
+      if (rst_n) for (int k = 1; k < LAGS; k++) compare_lag(late_sample, k);
+      late_sample = -1;
+    end
+  end
 
   task automatic check_output(input int n);
     int start;
