@@ -13,9 +13,8 @@ module mtk_freq_est #(
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [      `MTK_TAG_W-1:0] s_tag,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [     `MTK_LINE_W-1:0] s_line_i,
-    input  wire [     `MTK_LINE_W-1:0] s_line_q,
     input  wire                        s_lag_valid,
+    input  wire [   2*`MTK_LINE_W-1:0] s_lag0,
     input  wire [   2*`MTK_LINE_W-1:0] s_lag1,
     input  wire [   2*`MTK_LINE_W-1:0] s_lag4,
     input  wire [   2*`MTK_LINE_W-1:0] s_lag16,
@@ -50,7 +49,7 @@ module mtk_freq_est #(
   localparam EST_W = `MTK_EST_W;
   localparam THETA_W = `MTK_EST_THETA_W;
   localparam LAST_STAGE = 17;
-  localparam WRITE_STAGE = 14;
+  localparam WRITE_STAGE = 15;
 
   // ==========================================================================
   // Bank row
@@ -82,7 +81,8 @@ module mtk_freq_est #(
   localparam [COUNT_W-1:0] COUNT_MAX = 5'd31;
   localparam [COUNT_W-1:0] EST_COUNT = 5'd24;
   localparam [STEP_W-1:0] SOLVE_LAST = 5'd2;
-  localparam [STEP_W-1:0] SETTLE_LAST = 5'd19;
+  localparam [STEP_W-1:0] SETTLE_LAST_NARROW = 5'd20;
+  localparam [STEP_W-1:0] SETTLE_LAST_WIDE = 5'd21;
 
   // ==========================================================================
   // Slot sequence
@@ -112,8 +112,6 @@ module mtk_freq_est #(
   reg                    clear_reg;
   reg                    reacquire_reg;
   reg                    track_reg;
-  reg  [        X_W-1:0] x_i_reg;
-  reg  [        X_W-1:0] x_q_reg;
 
   always @(posedge clk) begin
     if (s_valid) begin
@@ -123,17 +121,24 @@ module mtk_freq_est #(
       clear_reg     <= s_tag[`MTK_TAG_CLR];
       reacquire_reg <= s_tag[`MTK_TAG_REACQ];
       track_reg     <= s_tag[`MTK_TAG_TRACK];
-      x_i_reg       <= s_line_i;
-      x_q_reg       <= s_line_q;
     end
   end
 
+  wire narrow = rate_reg == `MTK_RATE_9K6;
+
+  // z0 comes with s_lag_valid at stage 2, z1, z4 and z16 a clock later
+  reg [X_W-1:0] x_i_reg;
+  reg [X_W-1:0] x_q_reg;
   reg [PROD_W-1:0] lag1_reg;
   reg [PROD_W-1:0] lag4_reg;
   reg [PROD_W-1:0] lag16_reg;
 
   always @(posedge clk) begin
     if (s_lag_valid) begin
+      x_i_reg <= s_lag0[0+:X_W];
+      x_q_reg <= s_lag0[X_W+:X_W];
+    end
+    if (stage[3]) begin
       lag1_reg  <= s_lag1;
       lag4_reg  <= s_lag4;
       lag16_reg <= s_lag16;
@@ -190,8 +195,8 @@ module mtk_freq_est #(
   // ==========================================================================
   // Products
   // ==========================================================================
-  // Four multipliers: x_i and x_q times x_i and x_q at stage 1, then times
-  // the lag-1, lag-4 and lag-16 samples at stages 3, 4 and 5.
+  // Four multipliers: z0 times itself at stage 3, then times z4, z16 and z1
+  // at stages 4, 5 and 6. C4 and C16 go first for the coherence test.
   reg [X_W-1:0] other_i;
   reg [X_W-1:0] other_q;
 
@@ -199,13 +204,9 @@ module mtk_freq_est #(
     other_i = {X_W{1'b0}};
     other_q = {X_W{1'b0}};
     case (1'b1)
-      stage[1]: begin
+      stage[3]: begin
         other_i = x_i_reg;
         other_q = x_q_reg;
-      end
-      stage[3]: begin
-        other_i = lag1_reg[0+:X_W];
-        other_q = lag1_reg[X_W+:X_W];
       end
       stage[4]: begin
         other_i = lag4_reg[0+:X_W];
@@ -214,6 +215,10 @@ module mtk_freq_est #(
       stage[5]: begin
         other_i = lag16_reg[0+:X_W];
         other_q = lag16_reg[X_W+:X_W];
+      end
+      stage[6]: begin
+        other_i = lag1_reg[0+:X_W];
+        other_q = lag1_reg[X_W+:X_W];
       end
       default: ;
     endcase
@@ -254,7 +259,7 @@ module mtk_freq_est #(
     end
   endfunction
 
-  // Real and imaginary part of x(n) conj(lag), or the power at stage 3
+  // Real and imaginary part of z0 conj(zk), or the power at stage 5
   reg [TERM_W-1:0] term_re_reg;
   reg [TERM_W-1:0] term_im_reg;
 
@@ -267,8 +272,8 @@ module mtk_freq_est #(
   // Leaky sums
   // ==========================================================================
   // S' = S + t - floor(S / 16). The leak is taken from the row at stage 2,
-  // and the term is added when it arrives: P at stage 4, T at 5, C1, C4 and
-  // C16 at 6, 7 and 8.
+  // and the term is added when it arrives: P at stage 6, C4 and T at 7, C16
+  // at 8 and C1 at 9.
   function [SUM_W-1:0] leak;
     input [SUM_W-1:0] value;
     begin
@@ -309,7 +314,7 @@ module mtk_freq_est #(
   reg  [TERM_W-1:0] rotated_im_reg;
 
   always @(posedge clk) begin
-    if (stage[4]) begin
+    if (stage[6]) begin
       rotated_re_reg <= (phase_reg == 2'd0) ? power_term :
           (phase_reg == 2'd2) ? -power_term : {TERM_W{1'b0}};
       rotated_im_reg <= (phase_reg == 2'd3) ? power_term :
@@ -321,18 +326,12 @@ module mtk_freq_est #(
   reg [POWER_W-1:0] power_reg;
 
   always @(posedge clk) begin
-    if (stage[4]) begin
+    if (stage[6]) begin
       power_reg <= power_leak_reg + {{(POWER_W - POWER_TERM_W) {1'b0}}, power_term[POWER_TERM_W-1:0]};
     end
-    if (stage[5]) begin
-      sum_reg[2*SUM_T]   <= leak_reg[2*SUM_T] + widen_term(rotated_re_reg);
-      sum_reg[2*SUM_T+1] <= leak_reg[2*SUM_T+1] + widen_term(rotated_im_reg);
-    end
-    if (stage[6]) begin
-      sum_reg[2*SUM_C1]   <= leak_reg[2*SUM_C1] + widen_term(term_re_reg);
-      sum_reg[2*SUM_C1+1] <= leak_reg[2*SUM_C1+1] + widen_term(term_im_reg);
-    end
     if (stage[7]) begin
+      sum_reg[2*SUM_T]    <= leak_reg[2*SUM_T] + widen_term(rotated_re_reg);
+      sum_reg[2*SUM_T+1]  <= leak_reg[2*SUM_T+1] + widen_term(rotated_im_reg);
       sum_reg[2*SUM_C4]   <= leak_reg[2*SUM_C4] + widen_term(term_re_reg);
       sum_reg[2*SUM_C4+1] <= leak_reg[2*SUM_C4+1] + widen_term(term_im_reg);
     end
@@ -340,25 +339,45 @@ module mtk_freq_est #(
       sum_reg[2*SUM_C16]   <= leak_reg[2*SUM_C16] + widen_term(term_re_reg);
       sum_reg[2*SUM_C16+1] <= leak_reg[2*SUM_C16+1] + widen_term(term_im_reg);
     end
+    if (stage[9]) begin
+      sum_reg[2*SUM_C1]   <= leak_reg[2*SUM_C1] + widen_term(term_re_reg);
+      sum_reg[2*SUM_C1+1] <= leak_reg[2*SUM_C1+1] + widen_term(term_im_reg);
+    end
   end
 
   // ==========================================================================
   // Coherence
   // ==========================================================================
-  // One chain takes C4 at stage 8 and C16 a clock later: absolute values,
-  // larger and smaller, mag = larger + floor(smaller / 2), then 16 mag
-  // against 9 P.
-  reg [LIMIT_W-1:0] nine_power_reg;
+  // One chain takes C4 at stage 8, C16 at 9 and T at 10: absolute values,
+  // larger and smaller, mag = larger + floor(smaller / 2), then 16 mag above
+  // c P (c = 12 at 9.6 kbaud, else 9) for C4 and C16 and above 4 P for T.
+  reg [LIMIT_W-1:0] coherence_limit_reg;
 
   always @(posedge clk) begin
-    if (stage[5]) begin
-      nine_power_reg <= {{(LIMIT_W - POWER_W - 3) {1'b0}}, power_reg, 3'b000} +
-          {{(LIMIT_W - POWER_W) {1'b0}}, power_reg};
+    if (stage[7]) begin
+      coherence_limit_reg <= {{(LIMIT_W - POWER_W - 3) {1'b0}}, power_reg, 3'b000} +
+          (narrow ? {{(LIMIT_W - POWER_W - 2) {1'b0}}, power_reg, 2'b00} :
+                    {{(LIMIT_W - POWER_W) {1'b0}}, power_reg});
     end
   end
 
-  wire [SUM_W-1:0] judged_re = stage[8] ? sum_reg[2*SUM_C4] : sum_reg[2*SUM_C16];
-  wire [SUM_W-1:0] judged_im = stage[8] ? sum_reg[2*SUM_C4+1] : sum_reg[2*SUM_C16+1];
+  wire [LIMIT_W-1:0] line_limit = {{(LIMIT_W - POWER_W - 2) {1'b0}}, power_reg, 2'b00};
+  wire [LIMIT_W-1:0] limit = stage[13] ? line_limit : coherence_limit_reg;
+
+  reg  [  SUM_W-1:0] judged_re;
+  reg  [  SUM_W-1:0] judged_im;
+
+  always @(*) begin
+    judged_re = sum_reg[2*SUM_T];
+    judged_im = sum_reg[2*SUM_T+1];
+    if (stage[8]) begin
+      judged_re = sum_reg[2*SUM_C4];
+      judged_im = sum_reg[2*SUM_C4+1];
+    end else if (stage[9]) begin
+      judged_re = sum_reg[2*SUM_C16];
+      judged_im = sum_reg[2*SUM_C16+1];
+    end
+  end
 
   reg [ABS_W-1:0] abs_re_reg;
   reg [ABS_W-1:0] abs_im_reg;
@@ -367,6 +386,7 @@ module mtk_freq_est #(
   reg [MAG_W-1:0] magnitude_reg;
   reg coherent_reg;
   reg coherent_c4_reg;
+  reg coherent_c16_reg;
 
   always @(posedge clk) begin
     abs_re_reg    <= judged_re[SUM_W-1] ? -judged_re : judged_re;
@@ -374,14 +394,17 @@ module mtk_freq_est #(
     larger_reg    <= (abs_re_reg > abs_im_reg) ? abs_re_reg : abs_im_reg;
     half_smaller_reg <= (abs_re_reg > abs_im_reg) ? abs_im_reg[ABS_W-1:1] : abs_re_reg[ABS_W-1:1];
     magnitude_reg <= {1'b0, larger_reg} + {2'b00, half_smaller_reg};
-    coherent_reg  <= {magnitude_reg, 4'b0000} >= nine_power_reg;
+    coherent_reg  <= {magnitude_reg, 4'b0000} > limit;
     if (stage[12]) begin
       coherent_c4_reg <= coherent_reg;
+    end
+    if (stage[13]) begin
+      coherent_c16_reg <= coherent_reg;
     end
   end
 
   // ==========================================================================
-  // Next state, decided at stage 13
+  // Next state, decided at stage 14
   // ==========================================================================
   reg [STATE_W-1:0] state_next;
   reg [ STEP_W-1:0] step_next;
@@ -391,7 +414,8 @@ module mtk_freq_est #(
     step_next  = {STEP_W{1'b0}};
     case (state_reg)
       STATE_WAIT: begin
-        if (count_next_reg >= EST_COUNT && coherent_c4_reg && coherent_reg) begin
+        if (count_next_reg >= EST_COUNT && coherent_c4_reg && coherent_c16_reg &&
+            (coherent_reg || !narrow)) begin
           state_next = STATE_SOLVE;
         end
       end
@@ -403,7 +427,7 @@ module mtk_freq_est #(
         end
       end
       STATE_SETTLE: begin
-        if (step_reg == SETTLE_LAST) begin
+        if (step_reg == (narrow ? SETTLE_LAST_NARROW : SETTLE_LAST_WIDE)) begin
           state_next = STATE_IDLE;
         end else begin
           step_next = step_reg + 1'b1;
@@ -417,7 +441,7 @@ module mtk_freq_est #(
   reg [ STEP_W-1:0] step_next_reg;
 
   always @(posedge clk) begin
-    if (stage[13]) begin
+    if (stage[14]) begin
       state_next_reg <= state_next;
       step_next_reg  <= step_next;
     end
@@ -484,7 +508,7 @@ module mtk_freq_est #(
   // Offset from the angles, units of 2^-20 Rs
   // ==========================================================================
   // The angles are final at stage 6 of the third sample of SOLVE.
-  //   u1  = floor(K a1 / 4),   K = 16, 21 or 23
+  //   u1  = floor(K a1 / 4),   K = 0, 21 or 23
   //   u4  = a4 - 2^19, modulo 2^20
   //   v4  = u4 + c20(u1 - u4 + 2^19)
   //   u16 = floor(a16 / 4)
@@ -515,7 +539,7 @@ module mtk_freq_est #(
 
   always @(posedge clk) begin
     if (stage[6]) begin
-      k_high_reg <= (rate_reg == `MTK_RATE_9K6) ? a1_wide << 4 : (a1_wide << 4) + (a1_wide << 2);
+      k_high_reg <= narrow ? {PRODUCT_W{1'b0}} : (a1_wide << 4) + (a1_wide << 2);
       k_low_reg <= (rate_reg == `MTK_RATE_2K4) ? a1_wide + (a1_wide << 1) :
           (rate_reg == `MTK_RATE_4K8) ? a1_wide : {PRODUCT_W{1'b0}};
       u4_reg <= {
@@ -572,7 +596,7 @@ module mtk_freq_est #(
   endfunction
 
   // ==========================================================================
-  // Row write-back at stage 14
+  // Row write-back at stage 15
   // ==========================================================================
   wire [SUMS_W-1:0] sums_next;
 

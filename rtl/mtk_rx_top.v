@@ -264,6 +264,7 @@ module mtk_rx_top #(
   wire [`MTK_FILT_W-1:0]           flt_wide_b_q;
   /* verilator lint_on UNUSEDSIGNAL */
   wire                             flt_lag_valid;
+  wire [2*`MTK_LINE_W-1:0]         flt_lag0;
   wire [2*`MTK_LINE_W-1:0]         flt_lag1;
   wire [2*`MTK_LINE_W-1:0]         flt_lag4;
   wire [2*`MTK_LINE_W-1:0]         flt_lag16;
@@ -292,6 +293,7 @@ module mtk_rx_top #(
       .m_wide_b_i     (flt_wide_b_i),
       .m_wide_b_q     (flt_wide_b_q),
       .m_lag_valid    (flt_lag_valid),
+      .m_lag0         (flt_lag0),
       .m_lag1         (flt_lag1),
       .m_lag4         (flt_lag4),
       .m_lag16        (flt_lag16)
@@ -317,9 +319,8 @@ module mtk_rx_top #(
       .rst_n      (rst_n),
       .s_valid    (dec_valid),
       .s_tag      (dec_tag),
-      .s_line_i   (dec_i),
-      .s_line_q   (dec_q),
       .s_lag_valid(flt_lag_valid),
+      .s_lag0     (flt_lag0),
       .s_lag1     (flt_lag1),
       .s_lag4     (flt_lag4),
       .s_lag16    (flt_lag16),

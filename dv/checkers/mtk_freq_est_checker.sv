@@ -10,9 +10,8 @@ module mtk_freq_est_checker #(
     input wire                        rst_n,
     input wire                        s_valid,
     input wire [      `MTK_TAG_W-1:0] s_tag,
-    input wire [     `MTK_LINE_W-1:0] s_line_i,
-    input wire [     `MTK_LINE_W-1:0] s_line_q,
     input wire                        s_lag_valid,
+    input wire [   2*`MTK_LINE_W-1:0] s_lag0,
     input wire [   2*`MTK_LINE_W-1:0] s_lag1,
     input wire [   2*`MTK_LINE_W-1:0] s_lag4,
     input wire [   2*`MTK_LINE_W-1:0] s_lag16,
@@ -29,8 +28,9 @@ module mtk_freq_est_checker #(
 
   localparam LATENCY = 18;
   localparam LAG_DELAY = 2;
-  localparam WRITE_BACK = 14;
-  localparam SETTLE = 20;
+  localparam WRITE_BACK = 15;
+  localparam SETTLE_NARROW = 21;
+  localparam SETTLE_WIDE = 22;
   localparam X_W = `MTK_LINE_W;
   localparam [X_W-1:0] MOST_NEGATIVE = {1'b1, {(X_W - 1) {1'b0}}};
 
@@ -72,15 +72,16 @@ module mtk_freq_est_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) s_lag_valid |-> $past(s_valid, LAG_DELAY))
   else $error("mtk_freq_est: lagged samples without a sample at %0t", $time);
 
-  // The word lengths of the sums hold for samples within -511 to 511
+  // The word lengths of the sums hold for samples within -511 to 511. z0
+  // comes with s_lag_valid, z1, z4 and z16 a clock later.
   a_sample_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_valid |-> s_line_i != MOST_NEGATIVE && s_line_q != MOST_NEGATIVE)
-  else $error("mtk_freq_est: sample at -512 at %0t", $time);
+      s_lag_valid |-> s_lag0[X_W-1:0] != MOST_NEGATIVE && s_lag0[2*X_W-1:X_W] != MOST_NEGATIVE)
+  else $error("mtk_freq_est: z0 at -512 at %0t", $time);
 
   a_lag_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_lag_valid |-> s_lag1[X_W-1:0] != MOST_NEGATIVE && s_lag1[2*X_W-1:X_W] != MOST_NEGATIVE &&
+      s_lag_valid |=> s_lag1[X_W-1:0] != MOST_NEGATIVE && s_lag1[2*X_W-1:X_W] != MOST_NEGATIVE &&
       s_lag4[X_W-1:0] != MOST_NEGATIVE && s_lag4[2*X_W-1:X_W] != MOST_NEGATIVE &&
       s_lag16[X_W-1:0] != MOST_NEGATIVE && s_lag16[2*X_W-1:X_W] != MOST_NEGATIVE)
   else $error("mtk_freq_est: lagged sample at -512 at %0t", $time);
@@ -144,7 +145,8 @@ module mtk_freq_est_checker #(
       end
     end else if (m_valid) begin
       if (m_est_valid) begin
-        settle_left[out_channel] <= SETTLE;
+        settle_left[out_channel] <= (out_tag[`MTK_TAG_RATE] == `MTK_RATE_9K6) ? SETTLE_NARROW :
+            SETTLE_WIDE;
       end else if (out_restart) begin
         settle_left[out_channel] <= 0;
       end else if (settle_left[out_channel] > 0) begin
@@ -177,9 +179,8 @@ bind mtk_freq_est mtk_freq_est_checker #(
     .rst_n(rst_n),
     .s_valid(s_valid),
     .s_tag(s_tag),
-    .s_line_i(s_line_i),
-    .s_line_q(s_line_q),
     .s_lag_valid(s_lag_valid),
+    .s_lag0(s_lag0),
     .s_lag1(s_lag1),
     .s_lag4(s_lag4),
     .s_lag16(s_lag16),
@@ -189,8 +190,8 @@ bind mtk_freq_est mtk_freq_est_checker #(
     .m_est_theta(m_est_theta),
     .m_est_busy(m_est_busy),
     .m_est_settle(m_est_settle),
-    .bank_wr_en(stage[14]),
-    .cordic_write(stage[14] && solving),
+    .bank_wr_en(stage[15]),
+    .cordic_write(stage[15] && solving),
     .cordic_x_sign({
       g_cordic[3].u_cordic.x_reg[17],
       g_cordic[2].u_cordic.x_reg[17],

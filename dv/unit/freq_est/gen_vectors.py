@@ -17,11 +17,13 @@ a clear or a reacquire, and TRACK may be set on its later samples.
 File format, text: a comment line, a line "streams S", then per stream a line
 "stream N" and N sample lines of 16 integers:
 
-    flags sidx rate i q lag1_i lag1_q lag4_i lag4_q lag16_i lag16_q
+    flags sidx rate z0_i z0_q z1_i z1_q z4_i z4_q z16_i z16_q
     expect freq theta truth bound
 
-flags holds CLR (bit 0), REACQ (bit 1) and TRACK (bit 2). The lagged samples
-are those that the filter array hands over, zero before a clear. expect holds
+flags holds CLR (bit 0), REACQ (bit 1) and TRACK (bit 2). z0, z1, z4 and z16
+are the samples that the filter array hands over: at 9.6 kbaud the nine-tap
+band limit of section 4.4.1 over the decimator output, otherwise x(n), x(n -
+1), x(n - 4) and x(n - 16), with the line zero before a clear. expect holds
 m_est_valid (bit 0), m_est_busy (bit 1) and m_est_settle (bit 2), freq and
 theta the values of m_est_freq and m_est_theta. truth is the carrier offset
 of the burst in units of the estimate (1/16 of 38400 / 65536 Hz) and bound
@@ -44,9 +46,12 @@ SUM_W = 24
 POWER_W = 23
 COUNT_MAX = 31
 EST_COUNT = 24
-COHERENCE_NUM = 9
+COHERENCE_NUM = {0: 12, 1: 9, 2: 9}
 COHERENCE_DEN = 16
-EST_SETTLE = 20
+LINE_NUM = 4
+EST_SETTLE = {0: 21, 1: 22, 2: 22}
+BAND = (-3, -4, 4, 20, 30, 20, 4, -4, -3)
+LAGS = (0, 1, 4, 16)
 SOLVE_SAMPLES = 3
 ANGLE_W = 20
 CORDIC_W = 18
@@ -54,7 +59,7 @@ NORM_W = 16
 OFFSET_W = 23
 EST_W = 21
 THETA_W = 24
-K_OF_RATE = {0: 16, 1: 21, 2: 23}
+K_OF_RATE = {0: 0, 1: 21, 2: 23}
 ATAN = [int(round(2 ** 19 * math.atan(2.0 ** -i) / math.pi)) for i in range(16)]
 QUARTER = 1 << 18
 
@@ -223,6 +228,7 @@ class Estimator:
         self.p = 0
 
     def sample(self, flags, sidx, rate, x, lag1, lag4, lag16):
+        """x is z0 and the lags z1, z4 and z16 of the sample."""
         """Returns (valid, busy, settle, freq, theta) of the sample."""
         if flags & CLR or (flags & REACQ and self.state != WAIT):
             self.state = WAIT
@@ -234,7 +240,7 @@ class Estimator:
 
         if self.state == WAIT:
             self.update(sidx, x, lag1, lag4, lag16)
-            if self.coherent():
+            if self.coherent(rate):
                 self.state = SOLVE
                 self.step = 0
             return 0, 1, 0, 0, 0
@@ -248,7 +254,7 @@ class Estimator:
             self.step = 0
             return 1, 0, 0, freq, theta
         if self.state == SETTLE:
-            if self.step == EST_SETTLE - 1:
+            if self.step == EST_SETTLE[rate] - 1:
                 self.state = IDLE
             else:
                 self.step += 1
@@ -270,15 +276,25 @@ class Estimator:
         assert 0 <= self.p < (1 << POWER_W)
         self.count = min(self.count + 1, COUNT_MAX)
 
-    def coherent(self):
-        limit = COHERENCE_NUM * self.p
-        return (self.count >= EST_COUNT and COHERENCE_DEN * mag(self.c4) >= limit
-                and COHERENCE_DEN * mag(self.c16) >= limit)
+    def coherent(self, rate):
+        limit = COHERENCE_NUM[rate] * self.p
+        line = rate != 0 or COHERENCE_DEN * mag(self.t) > LINE_NUM * self.p
+        return (self.count >= EST_COUNT and COHERENCE_DEN * mag(self.c4) > limit
+                and COHERENCE_DEN * mag(self.c16) > limit and line)
 
 
 # =============================================================================
 # Streams
 # =============================================================================
+def band_limit(window, lag):
+    """zk at 9.6 kbaud; window[j] is x(n - j)."""
+    out = []
+    for part in range(2):
+        total = sum(h * window[lag + k][part] for k, h in enumerate(BAND))
+        out.append(max(-LIMIT, min(LIMIT, (total + 32) >> 6)))
+    return tuple(out)
+
+
 class Stream:
     """Samples of one channel with their lags and expected results."""
 
@@ -301,14 +317,18 @@ class Stream:
                 self.sidx = 0
             elif self.lines:
                 self.sidx = (self.sidx + 1) % (1 << 16)
-            lags = [self.history[-j] if len(self.history) >= j else (0, 0) for j in (1, 4, 16)]
-            valid, busy, settle, freq, theta = self.model.sample(flags, self.sidx, rate, x, *lags)
+            window = [x] + self.history[::-1] + [(0, 0)] * (32 - len(self.history))
+            if rate == 0:
+                z = [band_limit(window, lag) for lag in LAGS]
+            else:
+                z = [window[lag] for lag in LAGS]
+            valid, busy, settle, freq, theta = self.model.sample(flags, self.sidx, rate, *z)
             expect = valid | busy << 1 | settle << 2
             judged = valid and truth is not None and bound > 0
-            self.lines.append([flags, self.sidx, rate, x[0], x[1], lags[0][0], lags[0][1],
-                               lags[1][0], lags[1][1], lags[2][0], lags[2][1], expect, freq,
-                               theta, truth if judged else 0, bound if judged else 0])
-            self.history = (self.history + [x])[-16:]
+            self.lines.append([flags, self.sidx, rate] + [v for pair in z for v in pair]
+                              + [expect, freq, theta, truth if judged else 0,
+                                 bound if judged else 0])
+            self.history = (self.history + [x])[-32:]
             if valid:
                 landed = k
                 if truth is not None:
@@ -359,8 +379,13 @@ def clean_set(seed, streams):
     jobs = []
     for rate in RATES:
         fixed = [-2400.0, -1200.0, -300.0, 0.0, 150.0, 700.0, 1900.0, 2400.0]
-        large = [-1.6 * RATES[rate], -0.95 * RATES[rate], 0.45 * RATES[rate],
-                 0.95 * RATES[rate], 1.6 * RATES[rate]]
+        # Near the edges of the range: 0.5 Rs at 9.6 kbaud, 2 Rs otherwise,
+        # where C1 reads low behind the CIC at 2.4 kbaud
+        if rate == 0:
+            large = [-0.4 * RATES[rate], -0.3 * RATES[rate], 0.35 * RATES[rate]]
+        else:
+            large = [-1.6 * RATES[rate], -0.95 * RATES[rate], 0.45 * RATES[rate],
+                     0.95 * RATES[rate], 1.6 * RATES[rate]]
         for k, offset in enumerate(fixed + large):
             if abs(offset) > 1.1 * RATES[rate] and rate == 2:
                 continue
@@ -424,11 +449,14 @@ def events_set(seed, streams):
                 burst_segment(stream, rng, rate, offset, ppm, 20.0, LEVEL, BOUND_NOISY, CLR,
                               lead=20, track_after=int(rng.integers(28, 50)))
             elif kind == 4:
-                # Noise alone, then full scale
+                # Noise alone, full scale, and a burst without noise behind
+                # zero samples
                 noise_segment(stream, rng, rate, 300, LEVEL, CLR)
                 full = [(LIMIT, -LIMIT) if (j // 2) % 2 else (-LIMIT, LIMIT) for j in range(80)]
                 stream.play(rate, full, REACQ)
                 stream.play(rate, [(LIMIT, LIMIT)] * 60, CLR)
+                burst_segment(stream, rng, rate, offset, ppm, None, LEVEL, BOUND_NOISY, CLR,
+                              lead=60)
             else:
                 # Rate change with the clear
                 rate = (rate + 1) % 3

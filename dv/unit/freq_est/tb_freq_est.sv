@@ -24,8 +24,7 @@ module tb_freq_est #(
   localparam F_FLAGS = 0;
   localparam F_SIDX = 1;
   localparam F_RATE = 2;
-  localparam F_I = 3;
-  localparam F_Q = 4;
+  localparam F_LAG0 = 3;
   localparam F_LAG1 = 5;
   localparam F_LAG4 = 7;
   localparam F_LAG16 = 9;
@@ -51,9 +50,8 @@ module tb_freq_est #(
 
   reg                      s_valid = 1'b0;
   reg  [   `MTK_TAG_W-1:0] s_tag = '0;
-  reg  [  `MTK_LINE_W-1:0] s_line_i = '0;
-  reg  [  `MTK_LINE_W-1:0] s_line_q = '0;
   reg                      s_lag_valid = 1'b0;
+  reg  [2*`MTK_LINE_W-1:0] s_lag0 = '0;
   reg  [2*`MTK_LINE_W-1:0] s_lag1 = '0;
   reg  [2*`MTK_LINE_W-1:0] s_lag4 = '0;
   reg  [2*`MTK_LINE_W-1:0] s_lag16 = '0;
@@ -71,9 +69,8 @@ module tb_freq_est #(
       .rst_n       (rst_n),
       .s_valid     (s_valid),
       .s_tag       (s_tag),
-      .s_line_i    (s_line_i),
-      .s_line_q    (s_line_q),
       .s_lag_valid (s_lag_valid),
+      .s_lag0      (s_lag0),
       .s_lag1      (s_lag1),
       .s_lag4      (s_lag4),
       .s_lag16     (s_lag16),
@@ -280,10 +277,8 @@ module tb_freq_est #(
     tag[`MTK_TAG_REACQ] = (field[line][F_FLAGS] >> 1) & 1;
     tag[`MTK_TAG_TRACK] = (field[line][F_FLAGS] >> 2) & 1;
     tag[`MTK_TAG_DSTROBE] = 1'b1;
-    s_valid  <= 1'b1;
-    s_tag    <= tag;
-    s_line_i <= field[line][F_I];
-    s_line_q <= field[line][F_Q];
+    s_valid <= 1'b1;
+    s_tag   <= tag;
     e.line    = line;
     e.channel = channel_of[c];
     e.due     = cycle + LATENCY + 1;
@@ -291,26 +286,27 @@ module tb_freq_est #(
     samples++;
     advance(c);
     @(posedge clk);
-    s_valid  <= 1'b0;
-    s_tag    <= 'x;
-    s_line_i <= 'x;
-    s_line_q <= 'x;
+    s_valid <= 1'b0;
+    s_tag   <= 'x;
     repeat (LAG_DELAY - 1) @(posedge clk);
     s_lag_valid <= 1'b1;
+    s_lag0      <= sample_word(line, F_LAG0);
+    @(posedge clk);
+    s_lag_valid <= 1'b0;
+    s_lag0      <= 'x;
     s_lag1      <= sample_word(line, F_LAG1);
     s_lag4      <= sample_word(line, F_LAG4);
     s_lag16     <= sample_word(line, F_LAG16);
     @(posedge clk);
-    s_lag_valid <= 1'b0;
-    s_lag1      <= 'x;
-    s_lag4      <= 'x;
-    s_lag16     <= 'x;
+    s_lag1  <= 'x;
+    s_lag4  <= 'x;
+    s_lag16 <= 'x;
   endtask
 
   // Reset with the last sample in flight; the next sample enters in the
   // first cycle after it
   task automatic reset_in_traffic;
-    repeat ($urandom_range(SLOT - LAG_DELAY - 2, 0)) @(posedge clk);
+    repeat ($urandom_range(SLOT - LAG_DELAY - 3, 0)) @(posedge clk);
     rst_n <= 1'b0;
     repeat ($urandom_range(3, 1)) @(posedge clk);
     rst_n <= 1'b1;
@@ -362,7 +358,7 @@ module tb_freq_est #(
         if (reset_every > 0 && slot % reset_every == reset_every - 1) begin
           reset_in_traffic();
         end else begin
-          repeat (SLOT - LAG_DELAY - 1) @(posedge clk);
+          repeat (SLOT - LAG_DELAY - 2) @(posedge clk);
         end
         if (!random_order) c = (c + 1) % channels;
       end
