@@ -187,30 +187,30 @@ SQ_LEVEL set 3 dB above the RSSI of the noise alone, the squelch opens within
 about 10 symbols of the preamble and stays shut on the noise (section 10.3).
 
 The unit reads its row (B and the squelch state, 26 bits, bank burst) at
-``s_valid``. Two 10 x 10-bit multipliers take the sample at ``s_valid`` and
-give its squares two clocks later. B' takes two more clocks, the leading one
-of B' and the 4 bits below it one, the sum of the tables one and the
-saturation and squelch decision one, so the row is written back 7 clocks
-after ``s_valid``. ``m_sq`` and ``m_rssi`` leave 18 clocks after
+``s_valid`` and registers z0 at ``s_lag_valid``. Two 10 x 10-bit
+multipliers square it in the next two clocks. B' takes two more clocks, the
+leading one of B' and the 4 bits below it one, the sum of the tables one and
+the saturation and squelch decision one, so the row is written back 10
+clocks after ``s_valid``. ``m_sq`` and ``m_rssi`` leave 18 clocks after
 ``s_valid`` together with the filter outputs of the same tag and hold until
 the next result. The FLL and timing unit writes them into the SQ and RSSI
 fields of the side band it hands on, so the PLL and the frame synchronizer
 see them as before. Upstream of the filter array the SQ field is zero. The
 ports of the unit are listed below.
 
-============  ======  ====================================================
-Port          Width   Meaning
-============  ======  ====================================================
-``s_valid``   1       Sample strobe, once per 4-sps sample
-``s_tag``     86      Slot tag (CH, CLR and SQ_LEVEL used)
-``s_side``    27      Side band of the decimator (the code G in the RSSI
-                      field used)
-``s_i``       10      Decimator output, I
-``s_q``       10      Decimator output, Q
-``m_valid``   1       Result of the sample, 18 clocks after ``s_valid``
-``m_sq``      1       Squelch state after the sample
-``m_rssi``    8       RSSI of the sample, signed, dBFS
-============  ======  ====================================================
+===============  ======  ====================================================
+Port             Width   Meaning
+===============  ======  ====================================================
+``s_valid``      1       Sample strobe, once per 4-sps sample
+``s_tag``        86      Slot tag (CH, CLR and SQ_LEVEL used)
+``s_side``       27      Side band of the decimator (the code G in the RSSI
+                         field used)
+``s_lag_valid``  1       z0 from the filter array, 2 clocks after ``s_valid``
+``s_lag0``       20      z0, Q in the upper 10 bits
+``m_valid``      1       Result of the sample, 18 clocks after ``s_valid``
+``m_sq``         1       Squelch state after the sample
+``m_rssi``       8       RSSI of the sample, signed, dBFS
+===============  ======  ====================================================
 
 3.5 Word lengths
 ----------------

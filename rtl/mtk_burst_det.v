@@ -6,20 +6,20 @@
 module mtk_burst_det #(
     parameter NUM_CHANNELS = 128
 ) (
-    input  wire                   clk,
-    input  wire                   rst_n,
-    input  wire                   s_valid,
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire                     s_valid,
     // Only CH, CLR and SQ_LEVEL of the tag and the gain code of the side
     // band are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [ `MTK_TAG_W-1:0] s_tag,
-    input  wire [`MTK_SIDE_W-1:0] s_side,
+    input  wire [   `MTK_TAG_W-1:0] s_tag,
+    input  wire [  `MTK_SIDE_W-1:0] s_side,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [`MTK_LINE_W-1:0] s_i,
-    input  wire [`MTK_LINE_W-1:0] s_q,
-    output wire                   m_valid,
-    output wire                   m_sq,
-    output wire [`MTK_RSSI_W-1:0] m_rssi
+    input  wire                     s_lag_valid,
+    input  wire [2*`MTK_LINE_W-1:0] s_lag0,
+    output wire                     m_valid,
+    output wire                     m_sq,
+    output wire [  `MTK_RSSI_W-1:0] m_rssi
 );
 
   // ==========================================================================
@@ -37,9 +37,10 @@ module mtk_burst_det #(
   localparam SUM_W = 18;
   localparam LATENCY = 18;
 
-  // Cycle after s_valid at which each step is registered
-  localparam SQUARE_STAGE = 0;
-  localparam POWER_STAGE = SQUARE_STAGE + 2;
+  // Cycle after s_valid at which each step is registered, the sample from
+  // the filter array arriving at LAG_STAGE
+  localparam LAG_STAGE = 2;
+  localparam POWER_STAGE = LAG_STAGE + 3;
   localparam AVG_STAGE = POWER_STAGE + 1;
   localparam MSB_STAGE = AVG_STAGE + 1;
   localparam SUM_STAGE = MSB_STAGE + 1;
@@ -132,8 +133,18 @@ module mtk_burst_det #(
   end
 
   // ==========================================================================
-  // Squares
+  // Band-limited sample and its squares
   // ==========================================================================
+  reg [X_W-1:0] i_reg;
+  reg [X_W-1:0] q_reg;
+
+  always @(posedge clk) begin
+    if (s_lag_valid) begin
+      i_reg <= s_lag0[0+:X_W];
+      q_reg <= s_lag0[X_W+:X_W];
+    end
+  end
+
   wire [SQUARE_W-1:0] i_square;
   wire [SQUARE_W-1:0] q_square;
 
@@ -142,8 +153,8 @@ module mtk_burst_det #(
       .B_W(X_W)
   ) u_mult_i (
       .clk(clk),
-      .a  (s_i),
-      .b  (s_i),
+      .a  (i_reg),
+      .b  (i_reg),
       .p  (i_square)
   );
 
@@ -152,8 +163,8 @@ module mtk_burst_det #(
       .B_W(X_W)
   ) u_mult_q (
       .clk(clk),
-      .a  (s_q),
-      .b  (s_q),
+      .a  (q_reg),
+      .b  (q_reg),
       .p  (q_square)
   );
 

@@ -345,16 +345,16 @@ module mtk_rx_top #(
   mtk_burst_det #(
       .NUM_CHANNELS(N)
   ) u_burst_det (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .s_valid (dec_valid),
-      .s_tag   (dec_tag),
-      .s_side  (dec_side),
-      .s_i     (dec_i),
-      .s_q     (dec_q),
-      .m_valid (burst_valid),
-      .m_sq    (burst_sq),
-      .m_rssi  (burst_rssi)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_valid    (dec_valid),
+      .s_tag      (dec_tag),
+      .s_side     (dec_side),
+      .s_lag_valid(flt_lag_valid),
+      .s_lag0     (flt_lag0),
+      .m_valid    (burst_valid),
+      .m_sq       (burst_sq),
+      .m_rssi     (burst_rssi)
   );
 
   // ==========================================================================

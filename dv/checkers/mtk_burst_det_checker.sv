@@ -6,20 +6,21 @@
 module mtk_burst_det_checker #(
     parameter NUM_CHANNELS = 128,
     parameter LATENCY      = 18,
-    parameter WRITE_DELAY  = 7
+    parameter LAG_DELAY    = 2,
+    parameter WRITE_DELAY  = 10
 ) (
-    input wire                   clk,
-    input wire                   rst_n,
-    input wire                   s_valid,
-    input wire [ `MTK_TAG_W-1:0] s_tag,
-    input wire [`MTK_SIDE_W-1:0] s_side,
-    input wire [`MTK_LINE_W-1:0] s_i,
-    input wire [`MTK_LINE_W-1:0] s_q,
-    input wire                   m_valid,
-    input wire                   m_sq,
-    input wire [`MTK_RSSI_W-1:0] m_rssi,
-    input wire                   bank_rd_en,
-    input wire                   bank_wr_en
+    input wire                     clk,
+    input wire                     rst_n,
+    input wire                     s_valid,
+    input wire [   `MTK_TAG_W-1:0] s_tag,
+    input wire [  `MTK_SIDE_W-1:0] s_side,
+    input wire                     s_lag_valid,
+    input wire [2*`MTK_LINE_W-1:0] s_lag0,
+    input wire                     m_valid,
+    input wire                     m_sq,
+    input wire [  `MTK_RSSI_W-1:0] m_rssi,
+    input wire                     bank_rd_en,
+    input wire                     bank_wr_en
 );
 
   localparam SLOT_LIMIT = 15;
@@ -58,23 +59,29 @@ module mtk_burst_det_checker #(
     for (int k = 1; k < LATENCY; k++) tag_delay[k] <= tag_delay[k-1];
   end
 
-  wire [`MTK_CH_W-1:0] channel_out = tag_delay[LATENCY-1][`MTK_TAG_CH];
-  wire                 clear_out = tag_delay[LATENCY-1][`MTK_TAG_CLR];
-  wire [          7:0] level_out = tag_delay[LATENCY-1][`MTK_TAG_SQ_LEVEL];
+  wire        [`MTK_CH_W-1:0] channel_out = tag_delay[LATENCY-1][`MTK_TAG_CH];
+  wire                        clear_out = tag_delay[LATENCY-1][`MTK_TAG_CLR];
+  wire        [          7:0] level_out = tag_delay[LATENCY-1][`MTK_TAG_SQ_LEVEL];
 
-  wire signed [LEVEL_W-1:0] rssi = $signed(m_rssi);
-  wire signed [LEVEL_W-1:0] open_level = -$signed({3'b000, level_out});
-  wire signed [LEVEL_W-1:0] close_level = open_level - 11'sd3;
+  wire signed [  LEVEL_W-1:0] rssi = $signed(m_rssi);
+  wire signed [  LEVEL_W-1:0] open_level = -$signed({3'b000, level_out});
+  wire signed [  LEVEL_W-1:0] close_level = open_level - 11'sd3;
 
   // At most one sample in any 16 cycles
   a_slot_spacing :
   assert property (s_valid |=> !s_valid [* 15])
   else $error("mtk_burst_det: s_valid closer than 16 cycles at %0t", $time);
 
-  // Inputs: decimator range and a gain code of E up to 23
+  // Band-limited sample two cycles after s_valid, within -511 to 511
+  a_lag_timing :
+  assert property (settled |-> s_lag_valid == $past(s_valid, LAG_DELAY))
+  else $error("mtk_burst_det: s_lag_valid not %0d cycles after s_valid at %0t", LAG_DELAY, $time);
+
   a_input_range :
-  assert property (s_valid |-> s_i != 10'h200 && s_q != 10'h200)
+  assert property (s_lag_valid |-> s_lag0[9:0] != 10'h200 && s_lag0[19:10] != 10'h200)
   else $error("mtk_burst_det: sample at -512 at %0t", $time);
+
+  // Gain code of E up to 23
 
   a_code_range :
   assert property (s_valid |-> s_side[`MTK_SIDE_RSSI] <= CODE_MAX)
@@ -88,13 +95,31 @@ module mtk_burst_det_checker #(
   // Squelch open at or above the level, shut at 3 dB below
   a_open :
   assert property (m_valid && rssi >= open_level |-> m_sq)
-  else $error("mtk_burst_det: squelch shut at RSSI %0d, level %0d at %0t", $sampled(rssi),
-         $sampled(level_out), $time);
+  else
+    $error(
+        "mtk_burst_det: squelch shut at RSSI %0d, level %0d at %0t",
+        $sampled(
+            rssi
+        ),
+        $sampled(
+            level_out
+        ),
+        $time
+    );
 
   a_shut :
   assert property (m_valid && rssi <= close_level |-> !m_sq)
-  else $error("mtk_burst_det: squelch open at RSSI %0d, level %0d at %0t", $sampled(rssi),
-         $sampled(level_out), $time);
+  else
+    $error(
+        "mtk_burst_det: squelch open at RSSI %0d, level %0d at %0t",
+        $sampled(
+            rssi
+        ),
+        $sampled(
+            level_out
+        ),
+        $time
+    );
 
   // In between, the state of the channel's previous sample, shut after a clear
   reg [NUM_CHANNELS-1:0] known_reg;
@@ -130,18 +155,19 @@ endmodule
 bind mtk_burst_det mtk_burst_det_checker #(
     .NUM_CHANNELS(NUM_CHANNELS),
     .LATENCY     (LATENCY),
+    .LAG_DELAY   (LAG_STAGE),
     .WRITE_DELAY (WRITE_STAGE)
 ) u_burst_det_checker (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .s_valid   (s_valid),
-    .s_tag     (s_tag),
-    .s_side    (s_side),
-    .s_i       (s_i),
-    .s_q       (s_q),
-    .m_valid   (m_valid),
-    .m_sq      (m_sq),
-    .m_rssi    (m_rssi),
-    .bank_rd_en(s_valid),
-    .bank_wr_en(stage[WRITE_STAGE])
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .s_valid    (s_valid),
+    .s_tag      (s_tag),
+    .s_side     (s_side),
+    .s_lag_valid(s_lag_valid),
+    .s_lag0     (s_lag0),
+    .m_valid    (m_valid),
+    .m_sq       (m_sq),
+    .m_rssi     (m_rssi),
+    .bank_rd_en (s_valid),
+    .bank_wr_en (stage[WRITE_STAGE])
 );

@@ -29,8 +29,8 @@ module tb_burst_det #(
   reg                    s_valid;
   reg  [ `MTK_TAG_W-1:0] s_tag;
   reg  [`MTK_SIDE_W-1:0] s_side;
-  reg  [`MTK_LINE_W-1:0] s_i;
-  reg  [`MTK_LINE_W-1:0] s_q;
+  reg                    s_lag_valid;
+  reg  [           19:0] s_lag0;
   wire                   m_valid;
   wire                   m_sq;
   wire [`MTK_RSSI_W-1:0] m_rssi;
@@ -38,16 +38,16 @@ module tb_burst_det #(
   mtk_burst_det #(
       .NUM_CHANNELS(NUM_CHANNELS)
   ) dut (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(s_valid),
-      .s_tag  (s_tag),
-      .s_side (s_side),
-      .s_i    (s_i),
-      .s_q    (s_q),
-      .m_valid(m_valid),
-      .m_sq   (m_sq),
-      .m_rssi (m_rssi)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_valid    (s_valid),
+      .s_tag      (s_tag),
+      .s_side     (s_side),
+      .s_lag_valid(s_lag_valid),
+      .s_lag0     (s_lag0),
+      .m_valid    (m_valid),
+      .m_sq       (m_sq),
+      .m_rssi     (m_rssi)
   );
 
   // ==========================================================================
@@ -79,9 +79,9 @@ module tb_burst_det #(
   // ==========================================================================
   // Model tables from the formulas of the algorithm
   // ==========================================================================
-  int gain_mant[2][8];
-  int gain_log[2][8];
-  int mant_log[16];
+  int gain_mant[ 2] [8];
+  int gain_log [ 2] [8];
+  int mant_log [16];
 
   function automatic int round_real(real value);
     return $rtoi($floor(value + 0.5));
@@ -122,8 +122,8 @@ module tb_burst_det #(
   // ==========================================================================
   // Exact model of the average, RSSI and squelch
   // ==========================================================================
-  longint model_avg[NUM_CHANNELS];
-  bit     model_sq [NUM_CHANNELS];
+  longint model_avg [NUM_CHANNELS];
+  bit     model_sq  [NUM_CHANNELS];
 
   // Model results of the last sample sent
   int     last_rssi;
@@ -175,13 +175,19 @@ module tb_burst_det #(
     average = model_avg[ch] + power - (model_avg[ch] >> 6);
     if (average >= (longint'(1) << 25)) fail(ch, $sformatf("average %0d past 25 bits", average));
     rssi = model_rssi(average, code);
-    sq = model_sq[ch] ? (rssi > open_level - 3) : (rssi >= open_level);
+    sq   = model_sq[ch] ? (rssi > open_level - 3) : (rssi >= open_level);
     if (sq && !model_sq[ch]) opens++;
     if (!sq && model_sq[ch]) closes++;
     if (average == 0) zero_averages++;
     exact_db = (average == 0) ? -200.0 : 10.0 * $log10(
-        $itor(average) / 64.0 / (CIC_GAIN * CIC_GAIN) / (code_gain(code) * code_gain(code))
-        / (2.0 * FULL_SCALE * FULL_SCALE));
+        $itor(
+            average
+        ) / 64.0 / (CIC_GAIN * CIC_GAIN) / (code_gain(
+            code
+        ) * code_gain(
+            code
+        )) / (2.0 * FULL_SCALE * FULL_SCALE)
+    );
     model_avg[ch] = average;
     model_sq[ch] = sq;
     last_rssi = rssi;
@@ -242,6 +248,8 @@ module tb_burst_det #(
     return tag;
   endfunction
 
+  // The band-limited sample follows its tag by two cycles, as from the
+  // filter array
   task automatic send(int ch, bit [`MTK_TAG_W-1:0] tag, int code, int i, int q);
     bit [`MTK_SIDE_W-1:0] side;
     side = {$urandom, $urandom};
@@ -253,15 +261,19 @@ module tb_burst_det #(
     s_valid <= 1'b1;
     s_tag   <= tag;
     s_side  <= side;
-    s_i     <= i[`MTK_LINE_W-1:0];
-    s_q     <= q[`MTK_LINE_W-1:0];
     @(posedge clk);
     s_valid <= 1'b0;
     s_tag   <= {$urandom, $urandom, $urandom};
     s_side  <= {$urandom, $urandom};
+    @(posedge clk);
+    s_lag_valid <= 1'b1;
+    s_lag0      <= {q[`MTK_LINE_W-1:0], i[`MTK_LINE_W-1:0]};
+    @(posedge clk);
+    s_lag_valid <= 1'b0;
+    s_lag0      <= $urandom;
     if ($urandom_range(999) < reset_pmil) begin
       // Reset with results in flight, next sample in the first cycle after
-      repeat ($urandom_range(24)) @(posedge clk);
+      repeat ($urandom_range(22)) @(posedge clk);
       rst_n <= 1'b0;
       repeat ($urandom_range(4, 1)) @(posedge clk);
       expected.delete();
@@ -271,7 +283,7 @@ module tb_burst_det #(
       rst_n <= 1'b1;
       return;
     end
-    repeat (SLOT - 1) @(posedge clk);
+    repeat (SLOT - 3) @(posedge clk);
     if ($urandom_range(9) == 0) repeat ($urandom_range(5)) @(posedge clk);
   endtask
 
@@ -299,8 +311,8 @@ module tb_burst_det #(
 
   function automatic void tone(int ch, output int i, output int q);
     real amplitude;
-    amplitude = FULL_SCALE * $sqrt(2.0) * $pow(10.0, level_db[ch] / 20.0) * code_gain(code_of[ch])
-                * CIC_GAIN;
+    amplitude = FULL_SCALE * $sqrt(2.0) * $pow(10.0, level_db[ch] / 20.0) * code_gain(code_of[ch]) *
+        CIC_GAIN;
     i = clamp_line(amplitude * $cos(phase[ch]));
     q = clamp_line(amplitude * $sin(phase[ch]));
     phase[ch] += step[ch];
@@ -335,14 +347,10 @@ module tb_burst_det #(
         if (error_db * error_db > worst * worst) worst = error_db;
         if (error_db > 1.0 || error_db < -1.0) begin
           fail(ch, $sformatf(
-               "RSSI %0d for a tone at %.2f dBFS (code %0d)",
-               last_rssi,
-               level_db[ch],
-               code_of[ch]
+               "RSSI %0d for a tone at %.2f dBFS (code %0d)", last_rssi, level_db[ch], code_of[ch]
                ));
         end
-        if ($itor(last_rssi) - exact_db > 0.8 || $itor(last_rssi) - exact_db < -0.8)
-        begin
+        if ($itor(last_rssi) - exact_db > 0.8 || $itor(last_rssi) - exact_db < -0.8) begin
           fail(ch, $sformatf("RSSI %0d for an exact %.2f dBFS", last_rssi, exact_db));
         end
       end
@@ -360,8 +368,7 @@ module tb_burst_det #(
     end
     for (int ch = 0; ch < channels; ch++) begin
       tone_sample(ch);
-      $display("channel %0d: RSSI %0d for a tone at %.1f dBFS", ch, last_rssi,
-               level_db[ch]);
+      $display("channel %0d: RSSI %0d for a tone at %.1f dBFS", ch, last_rssi, level_db[ch]);
       if ($itor(last_rssi) != level_db[ch]) begin
         fail(ch, $sformatf("RSSI %0d for a tone at %.1f dBFS", last_rssi, level_db[ch]));
       end
@@ -431,8 +438,8 @@ module tb_burst_det #(
     end
     segment_left[ch]--;
     clear = ($urandom_range(99) < clear_pct);
-    tag = next_sample(ch, clear, $urandom_range(2), $urandom_range(1), $urandom_range(7) == 0);
-    code = code_of[ch];
+    tag   = next_sample(ch, clear, $urandom_range(2), $urandom_range(1), $urandom_range(7) == 0);
+    code  = code_of[ch];
     if ($urandom_range(15) == 0) code = 8 * $urandom_range(23) + $urandom_range(7);
     case (segment[ch])
       SEG_ZERO: begin
@@ -489,8 +496,8 @@ module tb_burst_det #(
   // ==========================================================================
   initial begin
     string scenario;
-    real first_db;
-    real second_db;
+    real   first_db;
+    real   second_db;
     if (!$value$plusargs("seed=%d", seed)) seed = $urandom;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "model";
     if (!$value$plusargs("channels=%d", channels)) channels = 4;
@@ -515,12 +522,12 @@ module tb_burst_det #(
       set_level(ch, -30.0);
     end
 
-    rst_n   = 1'b0;
+    rst_n = 1'b0;
     s_valid = 1'b0;
-    s_tag   = '0;
-    s_side  = '0;
-    s_i     = '0;
-    s_q     = '0;
+    s_tag = '0;
+    s_side = '0;
+    s_lag_valid = 1'b0;
+    s_lag0 = '0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -534,8 +541,8 @@ module tb_burst_det #(
     endcase
     repeat (LATENCY + 2) @(posedge clk);
 
-    $display("%0d results checked, %0d opens, %0d closes, %0d zero averages, %0d repeats",
-             checked, opens, closes, zero_averages, repeats);
+    $display("%0d results checked, %0d opens, %0d closes, %0d zero averages, %0d repeats", checked,
+             opens, closes, zero_averages, repeats);
     $display("%0d clears of an open channel inside the hysteresis", open_clears);
     if (reset_pmil != 0) $display("%0d resets in traffic", resets);
     if (expected.size() != 0) fail(0, $sformatf("%0d results missing", expected.size()));
