@@ -100,9 +100,9 @@
 `define MTK_EST_THETA_W     24
 
 // Samples in SETTLE after the estimate, per rate
-`define MTK_EST_SETTLE_9K6  20
-`define MTK_EST_SETTLE_4K8  20
-`define MTK_EST_SETTLE_2K4  20
+`define MTK_EST_SETTLE_9K6  21
+`define MTK_EST_SETTLE_4K8  22
+`define MTK_EST_SETTLE_2K4  22
 
 // ----------------------------------------------------------------------------
 // Channel events

@@ -81,8 +81,9 @@ module mtk_freq_est #(
   localparam [COUNT_W-1:0] COUNT_MAX = 5'd31;
   localparam [COUNT_W-1:0] EST_COUNT = 5'd24;
   localparam [STEP_W-1:0] SOLVE_LAST = 5'd2;
-  localparam [STEP_W-1:0] SETTLE_LAST_NARROW = 5'd20;
-  localparam [STEP_W-1:0] SETTLE_LAST_WIDE = 5'd21;
+  localparam [STEP_W-1:0] SETTLE_LAST_9K6 = `MTK_EST_SETTLE_9K6 - 1;
+  localparam [STEP_W-1:0] SETTLE_LAST_4K8 = `MTK_EST_SETTLE_4K8 - 1;
+  localparam [STEP_W-1:0] SETTLE_LAST_2K4 = `MTK_EST_SETTLE_2K4 - 1;
 
   // ==========================================================================
   // Slot sequence
@@ -112,6 +113,7 @@ module mtk_freq_est #(
   reg                    clear_reg;
   reg                    reacquire_reg;
   reg                    track_reg;
+  reg                    narrow_reg;
 
   always @(posedge clk) begin
     if (s_valid) begin
@@ -121,10 +123,9 @@ module mtk_freq_est #(
       clear_reg     <= s_tag[`MTK_TAG_CLR];
       reacquire_reg <= s_tag[`MTK_TAG_REACQ];
       track_reg     <= s_tag[`MTK_TAG_TRACK];
+      narrow_reg    <= s_tag[`MTK_TAG_RATE] == `MTK_RATE_9K6;
     end
   end
-
-  wire narrow = rate_reg == `MTK_RATE_9K6;
 
   // z0 comes with s_lag_valid at stage 2, z1, z4 and z16 a clock later
   reg [X_W-1:0] x_i_reg;
@@ -356,7 +357,7 @@ module mtk_freq_est #(
   always @(posedge clk) begin
     if (stage[7]) begin
       coherence_limit_reg <= {{(LIMIT_W - POWER_W - 3) {1'b0}}, power_reg, 3'b000} +
-          (narrow ? {{(LIMIT_W - POWER_W - 2) {1'b0}}, power_reg, 2'b00} :
+          (narrow_reg ? {{(LIMIT_W - POWER_W - 2) {1'b0}}, power_reg, 2'b00} :
                     {{(LIMIT_W - POWER_W) {1'b0}}, power_reg});
     end
   end
@@ -406,8 +407,11 @@ module mtk_freq_est #(
   // ==========================================================================
   // Next state, decided at stage 14
   // ==========================================================================
+  wire [STEP_W-1:0] settle_last = (rate_reg == `MTK_RATE_4K8) ? SETTLE_LAST_4K8 :
+      (rate_reg == `MTK_RATE_2K4) ? SETTLE_LAST_2K4 : SETTLE_LAST_9K6;
+
   reg [STATE_W-1:0] state_next;
-  reg [ STEP_W-1:0] step_next;
+  reg [STEP_W-1:0] step_next;
 
   always @(*) begin
     state_next = state_reg;
@@ -415,7 +419,7 @@ module mtk_freq_est #(
     case (state_reg)
       STATE_WAIT: begin
         if (count_next_reg >= EST_COUNT && coherent_c4_reg && coherent_c16_reg &&
-            (coherent_reg || !narrow)) begin
+            (coherent_reg || !narrow_reg)) begin
           state_next = STATE_SOLVE;
         end
       end
@@ -427,7 +431,7 @@ module mtk_freq_est #(
         end
       end
       STATE_SETTLE: begin
-        if (step_reg == (narrow ? SETTLE_LAST_NARROW : SETTLE_LAST_WIDE)) begin
+        if (step_reg == settle_last) begin
           state_next = STATE_IDLE;
         end else begin
           step_next = step_reg + 1'b1;
@@ -539,7 +543,7 @@ module mtk_freq_est #(
 
   always @(posedge clk) begin
     if (stage[6]) begin
-      k_high_reg <= narrow ? {PRODUCT_W{1'b0}} : (a1_wide << 4) + (a1_wide << 2);
+      k_high_reg <= narrow_reg ? {PRODUCT_W{1'b0}} : (a1_wide << 4) + (a1_wide << 2);
       k_low_reg <= (rate_reg == `MTK_RATE_2K4) ? a1_wide + (a1_wide << 1) :
           (rate_reg == `MTK_RATE_4K8) ? a1_wide : {PRODUCT_W{1'b0}};
       u4_reg <= {

@@ -29,8 +29,6 @@ module mtk_freq_est_checker #(
   localparam LATENCY = 18;
   localparam LAG_DELAY = 2;
   localparam WRITE_BACK = 15;
-  localparam SETTLE_NARROW = 21;
-  localparam SETTLE_WIDE = 22;
   localparam X_W = `MTK_LINE_W;
   localparam [X_W-1:0] MOST_NEGATIVE = {1'b1, {(X_W - 1) {1'b0}}};
 
@@ -125,7 +123,15 @@ module mtk_freq_est_checker #(
   // a reacquire or TRACK, and TRACK never comes with an estimate or busy.
   reg     [`MTK_TAG_W-1:0] tag_delay  [     LATENCY];
   integer                  settle_left[NUM_CHANNELS];
-  integer                  k;
+
+  function automatic integer settle_of(input [`MTK_RATE_W-1:0] rate);
+    case (rate)
+      `MTK_RATE_4K8: return `MTK_EST_SETTLE_4K8;
+      `MTK_RATE_2K4: return `MTK_EST_SETTLE_2K4;
+      default:       return `MTK_EST_SETTLE_9K6;
+    endcase
+  endfunction
+  integer k;
 
   always @(posedge clk) begin
     tag_delay[0] <= s_tag;
@@ -145,8 +151,7 @@ module mtk_freq_est_checker #(
       end
     end else if (m_valid) begin
       if (m_est_valid) begin
-        settle_left[out_channel] <= (out_tag[`MTK_TAG_RATE] == `MTK_RATE_9K6) ? SETTLE_NARROW :
-            SETTLE_WIDE;
+        settle_left[out_channel] <= settle_of(out_tag[`MTK_TAG_RATE]);
       end else if (out_restart) begin
         settle_left[out_channel] <= 0;
       end else if (settle_left[out_channel] > 0) begin
