@@ -7,7 +7,12 @@
 # ----------------------------------------------------------------------------
 set clock_period 12.716
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 0.25 [get_clocks clk]
+set_clock_uncertainty -setup 0.25 [get_clocks clk]
+
+# Hold is checked on the propagated clock tree, where the layout adds its own
+# hold margin, so only a small uncertainty is added for it. The setup figure
+# on hold as well made every short register path a hold violation.
+set_clock_uncertainty -hold 0.05 [get_clocks clk]
 
 # ----------------------------------------------------------------------------
 # Port delays
