@@ -51,10 +51,9 @@ if grep -qE '^(x|undriven|full_case|parallel_case) ' "$work/in/ref.found"; then
   golden_x=dont_care
 fi
 
-# The routed netlist is proved in two jobs, because the layout's repairs hide
-# the stages of synthesis: the RTL against the synthesized netlist with those
-# stages as hints, then that netlist against the routed one, register by
-# register.
+# The routed netlist is proved in two jobs, because a direct job gave no answer
+# within 30 minutes: the RTL against the synthesized netlist with the stages
+# as hints, then that netlist against the routed one, register by register.
 cat > "$work/rtl_synth.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
