@@ -814,7 +814,7 @@ responses of section 5 or through the filter array itself. The FLL cases
 drive derotator input beats through the derotator, decimator, filter array
 and this unit, with the loop closed through the history. They hand the unit
 a carrier estimate 0.02 Rs off the offset at sample 40 (busy before it,
-SETTLE for the 20 samples after it). The integer cases compare every output
+SETTLE for the 21 samples after it). The integer cases compare every output
 and history row with a model of sections 4.2, 4.4.5 and 6 that is written
 from the formulas. The results are listed below.
 
@@ -832,10 +832,10 @@ FLL correction through the filter array  Sign of the offset, mean within
                                          about 10 % of the slopes of 6.1
 Estimate and FLL, +-1.2 and +-2.4 kHz,   Word zero up to the estimate and
 no noise                                 equal to it through SETTLE. The
-                                         FLL leaves 0.20 to 0.23 of the
+                                         FLL leaves 0.19 to 0.23 of the
                                          residual over the last 40 of 240
                                          symbols (bound 0.6)
-Estimate and FLL, Es/N0 10 dB            Error 109 to 267 header units rms
+Estimate and FLL, Es/N0 10 dB            Error 105 to 265 header units rms
                                          after SETTLE (bound 600)
 Integer model, 8,800 samples with        Every symbol, side band and
 clears, REACQ, estimates, SETTLE and     history row equal

@@ -229,7 +229,7 @@ def pullin_beats(path, offsets, noise, seed):
 
 FLL_SCALE = 13
 # EST_SETTLE per rate, section 9
-EST_SETTLE = {0: 20, 1: 20, 2: 20}
+EST_SETTLE = {0: 21, 1: 22, 2: 22}
 FLL_GAIN = 3
 FLL_SAT_W = 12
 ENTRY_W = 18
