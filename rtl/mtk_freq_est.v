@@ -100,7 +100,7 @@ module mtk_freq_est #(
   end
 
   // ==========================================================================
-  // Sample and lagged samples
+  // Tag and band-limited samples
   // ==========================================================================
   // T and theta0 take SIDX modulo 4
   /* verilator lint_off UNUSEDSIGNAL */
@@ -128,21 +128,21 @@ module mtk_freq_est #(
   end
 
   // z0 comes with s_lag_valid at stage 2, z1, z4 and z16 a clock later
-  reg [X_W-1:0] x_i_reg;
-  reg [X_W-1:0] x_q_reg;
-  reg [PROD_W-1:0] lag1_reg;
-  reg [PROD_W-1:0] lag4_reg;
-  reg [PROD_W-1:0] lag16_reg;
+  reg [X_W-1:0] z0_i_reg;
+  reg [X_W-1:0] z0_q_reg;
+  reg [PROD_W-1:0] z1_reg;
+  reg [PROD_W-1:0] z4_reg;
+  reg [PROD_W-1:0] z16_reg;
 
   always @(posedge clk) begin
     if (s_lag_valid) begin
-      x_i_reg <= s_lag0[0+:X_W];
-      x_q_reg <= s_lag0[X_W+:X_W];
+      z0_i_reg <= s_lag0[0+:X_W];
+      z0_q_reg <= s_lag0[X_W+:X_W];
     end
     if (stage[3]) begin
-      lag1_reg  <= s_lag1;
-      lag4_reg  <= s_lag4;
-      lag16_reg <= s_lag16;
+      z1_reg  <= s_lag1;
+      z4_reg  <= s_lag4;
+      z16_reg <= s_lag16;
     end
   end
 
@@ -206,20 +206,20 @@ module mtk_freq_est #(
     other_q = {X_W{1'b0}};
     case (1'b1)
       stage[3]: begin
-        other_i = x_i_reg;
-        other_q = x_q_reg;
+        other_i = z0_i_reg;
+        other_q = z0_q_reg;
       end
       stage[4]: begin
-        other_i = lag4_reg[0+:X_W];
-        other_q = lag4_reg[X_W+:X_W];
+        other_i = z4_reg[0+:X_W];
+        other_q = z4_reg[X_W+:X_W];
       end
       stage[5]: begin
-        other_i = lag16_reg[0+:X_W];
-        other_q = lag16_reg[X_W+:X_W];
+        other_i = z16_reg[0+:X_W];
+        other_q = z16_reg[X_W+:X_W];
       end
       stage[6]: begin
-        other_i = lag1_reg[0+:X_W];
-        other_q = lag1_reg[X_W+:X_W];
+        other_i = z1_reg[0+:X_W];
+        other_q = z1_reg[X_W+:X_W];
       end
       default: ;
     endcase
@@ -229,13 +229,13 @@ module mtk_freq_est #(
   wire [X_W-1:0] mult_b[0:3];
   wire [PROD_W-1:0] product[0:3];
 
-  assign mult_a[0] = x_i_reg;
+  assign mult_a[0] = z0_i_reg;
   assign mult_b[0] = other_i;
-  assign mult_a[1] = x_q_reg;
+  assign mult_a[1] = z0_q_reg;
   assign mult_b[1] = other_q;
-  assign mult_a[2] = x_q_reg;
+  assign mult_a[2] = z0_q_reg;
   assign mult_b[2] = other_i;
-  assign mult_a[3] = x_i_reg;
+  assign mult_a[3] = z0_i_reg;
   assign mult_b[3] = other_q;
 
   genvar m;
