@@ -118,7 +118,9 @@ order below.
 1. A beat whose channel is ``NUM_CHANNELS`` or higher, or whose channel is
    disabled (``STATUS.ACTIVE`` low), is discarded and not counted.
 2. A beat that meets a full FIFO (256 beats) is discarded. The channel's
-   ``OVR_CNT`` is incremented and its overrun interrupt is raised.
+   ``OVR_CNT`` is incremented and its overrun interrupt is raised. The
+   FIFO is still full in the phase-0 cycle in which a beat leaves it, so
+   that departure makes no room for a beat transferred in the same cycle.
 3. Otherwise the beat enters the FIFO.
 
 A beat that leaves the FIFO for a channel that was disabled since it entered
@@ -209,21 +211,27 @@ last CRC symbol when the sink is ready and no other frame waits.
 
 Frames leave in the order in which they end (their CRC is received). Each
 channel has two frame pages. A frame takes a page at sync found and releases
-it when its last word has been transferred. A frame that finds both pages of
-its channel occupied at sync found is dropped and counted in ``OVR_CNT``,
-with the overrun interrupt. A channel therefore loses a frame only when the
-sink stalls for longer than one whole frame of that channel.
+it when its last word has been transferred. A frame that is dropped for a
+bad CRC or aborted releases its page, without output, in the slot in which
+its CRC failure or abort is counted (section 8.3), so the page is free for
+the next sync found of the channel. A frame that finds both pages of its
+channel occupied at sync found is dropped and counted in ``OVR_CNT``, with
+the overrun interrupt. A channel therefore loses a frame only when the sink
+stalls for longer than one whole frame of that channel.
 
 6.3 Timestamp
 -------------
 
 Each channel counts its own input beats from 0, starting with the first beat
-after the channel is enabled. A clear (section 9) does not restart the count.
-TIMESTAMP is the count of the last beat of the 4-sps sample at which the
-receiver decides the last symbol of the sync word (sync found). That beat
-follows the beat that carries the centre of that symbol by the receiver's
-delay of 4.5 symbols (matched filter and interpolator), within the bound of
-section 6.4. The count does not depend on any other channel.
+after the channel is enabled. A clear (section 9) does not restart the
+count. Only beats that enter the input FIFO are counted. A beat that is
+dropped for overrun or discarded (section 4.2) is not, so after an input
+overrun the count of the channel trails the beats transferred for it by the
+beats dropped. TIMESTAMP is the count of the last beat of the 4-sps sample
+at which the receiver decides the last symbol of the sync word (sync found).
+That beat follows the beat that carries the centre of that symbol by the
+receiver's delay of 4.5 symbols (matched filter and interpolator), within
+the bound of section 6.4. The count does not depend on any other channel.
 
 6.4 Header accuracy
 -------------------
@@ -310,9 +318,8 @@ Dropped, CRC        CRC bad and ``CFG.CRC_DROP`` = 1                ``CRC_CNT``,
 Dropped, overrun    Both pages of the channel occupied at sync      ``OVR_CNT``,
                                                                     ``FRAMES_LOST``
 Aborted             Length over 64, lock or squelch lost in the     ``ABT_CNT``,
-                    frame for 16 symbols, cycle slip, clear         ``FRAMES_LOST``
-                    command, or a reset of the channel's
-                    configuration
+                    frame for 16 symbols, cycle slip, or clear      ``FRAMES_LOST``
+                    command
 ==================  ==============================================  ================
 
 A dropped or aborted frame produces no output words.
@@ -391,6 +398,12 @@ of absent channels read 0. The frame queue level in ``LEVELS`` counts the
 frames queued for output whose last word has not yet been transferred, 0 to
 256.
 
+``FRAMES_OUT`` counts a frame when its last word is transferred, not when it
+is queued, so a read that completes in cycle C includes the frames whose
+last word was transferred up to cycle C - 4. ``FRAMES_LOST`` counts a
+dropped or aborted frame at phase 2 of the slot in which its drop or abort
+is counted in ``OVR_CNT``, ``CRC_CNT`` or ``ABT_CNT`` (section 8.3).
+
 8.3 Per-channel registers
 -------------------------
 
@@ -423,12 +436,12 @@ made as listed below, where C is the completion cycle of the access.
 =====================  =====================================================
 Increment              Made
 =====================  =====================================================
-Input overrun          In the cycle after the beat's transfer, which also
-                       sets the overrun pending bit. A read or clear of
-                       ``OVR_CNT`` or of the pending bit counts or clears
-                       the overruns of beats transferred up to cycle C - 4,
-                       and an overrun of a beat transferred in C - 3 or
-                       later counts after it
+Input overrun          In the cycle after the beat's transfer. A read or
+                       clear of ``OVR_CNT`` counts or clears the overruns
+                       of beats transferred up to cycle C - 4, and an
+                       overrun of a beat transferred in C - 3 or later
+                       counts after it. The pending bit is set as stated
+                       in section 8.5
 Page overrun, CRC      At phase 3 of a slot, with the overrun or CRC pending
 failure, abort         bit set at phase 2, so before a read or clear whose
                        op cycle is at phase 5 or 13 of the same slot. The
@@ -455,8 +468,9 @@ ENABLE     [0]       0        Channel enabled
 RATE       [2:1]     0        0: 9.6 kbaud, 1: 4.8 kbaud, 2: 2.4 kbaud
 CRC_DROP   [3]       0        Drop frames with a bad CRC instead of
                               delivering them flagged
-SQ_LEVEL   [15:8]    60       Squelch opens at -SQ_LEVEL dBFS and closes 3 dB
-                              below it
+SQ_LEVEL   [15:8]    60       Squelch opens at an RSSI of -SQ_LEVEL dBFS or
+                              more and closes at -SQ_LEVEL - 3 dBFS or less
+                              (section 9.3)
 SYNC_ERR   [19:16]   1        Sync-word bit errors accepted, 0 to 3; larger
                               values act as 3
 DOT_RUN    [23:20]   8        Alternating decisions required before the sync
@@ -474,13 +488,13 @@ Field      Bits      Meaning
 =========  ========  ==========================================================
 BUSY       [0]       Burst detected or frame in progress (section 9.3)
 LOCK       [1]       Phase loop locked
-SQ_OPEN    [2]       Squelch open
+SQ_OPEN    [2]       Squelch open (section 9.3)
 CFG_PEND   [3]       A written ENABLE or RATE waits to take effect: the
                      written ENABLE differs from ACTIVE, or both are 1 and
                      the written RATE differs from the RATE in effect
 ACTIVE     [4]       ENABLE in effect
 RATE       [6:5]     RATE in effect
-RSSI       [15:8]    Channel power in dBFS, signed
+RSSI       [15:8]    RSSI of the channel in dBFS, signed (section 9.3)
 FREQ       [31:16]   Current carrier offset estimate, as header FREQ
 =========  ========  ==========================================================
 
@@ -492,9 +506,8 @@ Field      Bits      Abort reason
 =========  ========  ==========================================================
 LENGTH     [7:0]     Length byte above 64
 TIMEOUT    [15:8]    Lock or squelch lost in the frame for 16 symbols
-SLIP       [23:16]   Cycle slip
-CLEAR      [31:24]   Clear command, or a pending ENABLE or RATE that took
-                     effect (section 9.2)
+SLIP       [23:16]   Cycle slip (section 9.3)
+CLEAR      [31:24]   Clear command (section 9.1)
 =========  ========  ==========================================================
 
 8.5 Interrupts
@@ -519,6 +532,13 @@ pending bits or of ``IRQ_ENABLE`` one cycle after the change can be read. A
 pending bit is cleared by writing 1 to it, in the op cycle of the write.
 When a new event for the bit comes in the op cycle, the bit stays set.
 
+An input overrun comes in the cycle after its beat's transfer, and the
+overrun pending bit reads 1 from the cycle after that. A write of 1 to the
+bit that completes in cycle C therefore clears the input overruns of beats
+transferred up to cycle C - 4, and an input overrun of a beat transferred
+in C - 3 or later leaves the bit set after the write. The other events set
+their bits at phase 2 of a slot (section 8.3), which is never an op cycle.
+
 9 Channel control
 =================
 
@@ -526,8 +546,10 @@ When a new event for the bit comes in the op cycle, the bit stays set.
 -------------------------------------
 
 Beats leave the input FIFO in the order in which they entered, at most one
-per slot, at phase 0. A register write applies to a beat when the write
-completes before the beat leaves the FIFO.
+per slot, at phase 0. A beat that enters an empty FIFO leaves at the first
+phase 0 after its transfer cycle, which is 16 cycles later when it was
+transferred at phase 0 itself. A register write applies to a beat when the
+write completes before the beat leaves the FIFO.
 
 Writing ENABLE = 1 to a disabled channel takes effect when the write
 completes. Beats of the channel transferred in the completion cycle or later
@@ -571,22 +593,49 @@ plus a fixed delay of 8 input beats, or at the next clear, whichever comes
 first. It then acts as a clear: the channel restarts from its initial state
 at the new rate, or stops. While a change is pending the channel starts no
 new frame. A frame that is in progress when the change is written therefore
-completes at the old rate.
+completes at the old rate, and a change that takes effect without a clear
+command never aborts a frame.
 
 A later write replaces a pending change, and writing back the values in
 effect cancels it. A cancelled change never restarts the channel, even when
 the fixed delay has already begun. A pending change of a channel that
 receives no more beats stays pending.
 
-9.3 Busy
---------
+9.3 Squelch, busy and frame start
+---------------------------------
+
+The squelch of a channel follows its RSSI, the mean power within the band of
+the channel's 4-sps signal, signal and noise alike, referred to the input in
+dBFS. The mean is taken with a time constant of 16 symbols, and RSSI is
+given in 1 dB units and saturates at -128 and 127. The squelch opens at a
+4-sps sample whose RSSI is -SQ_LEVEL or more and closes at one whose RSSI is
+-SQ_LEVEL - 3 or less. ``STATUS.RSSI`` and ``STATUS.SQ_OPEN`` show both at
+the last symbol, and the header RSSI is the RSSI at sync found.
 
 A channel is busy from the first symbol at which its squelch is open or a
 run of alternating decisions is seen, until its frame ends, is aborted, or no
 sync word has been found within 128 symbols of the burst start (the search
 timeout). Every alternating decision restarts the search timeout, so it
-cannot expire inside a preamble. A frame in progress is aborted when lock or squelch is lost for 16
-consecutive symbols.
+cannot expire inside a preamble.
+
+A frame starts (sync found) at a symbol at which the sync word is found
+(``CFG.SYNC_ERR`` and ``CFG.DOT_RUN``), the squelch is open and no change of
+ENABLE or RATE is pending. Lock is not needed, so a frame can start before
+``STATUS.LOCK`` is set.
+
+A frame in progress is aborted when lock or squelch is lost for 16
+consecutive symbols (TIMEOUT) or at a cycle slip (SLIP). When both come at
+one symbol, the abort is counted as a slip. From 8 beats after sync found,
+the receiver predicts the carrier phase of every symbol from the phase and
+frequency that it tracks, and pulls the prediction towards the tracked
+phase with a time constant of 32 symbols. A cycle slip is a symbol at which
+the tracked phase lies more than a quarter turn (90 degrees) from the
+prediction. At the input it is a change of the carrier frequency of the
+burst inside the frame that the receiver follows in phase before it follows
+it in frequency. The decisions do not see a turn of 180 degrees, so the
+receiver follows a carrier phase step by a quarter turn at most, and a step
+is not a slip. A step of exactly 180 degrees is not seen at all. It inverts
+the rest of the frame, which then ends with a bad CRC.
 
 10 Concurrent requests
 ======================

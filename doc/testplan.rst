@@ -157,6 +157,65 @@ clear                 Clear of a disabled channel, clear that     9.1, 10
 and ``reg_random`` with 8, which maps out the blocks of the absent channels
 and exercises their beats.
 
+The tests below check counters, pending bits and register timing under
+traffic against a register model of the testbench. Most of them play a
+stimulus folder while they read and clear the registers at checkpoints
+between beats. A field whose next change may fall inside a checkpoint is
+neither compared nor cleared there.
+
+=====================  =========================================  ===========
+Test                   Checks                                     Section
+=====================  =========================================  ===========
+cnt_crc                ``CRC_CNT``, the CRC and frame pending     7, 8.2,
+                       bits, ``FRAMES_OUT`` and ``FRAMES_LOST``   8.3, 8.5
+                       over the ``crc_error`` folder, read and
+                       cleared while its frames play
+cnt_abort_length       Same for ``ABT_CNT.LENGTH`` over the       7, 8.3
+                       ``bad_length`` folder
+cnt_abort_clear        Same for ``ABT_CNT.CLEAR`` over the        7, 8.3,
+                       ``clear_midframe`` folder                  9.1
+cnt_abort_timeout      ``ABT_CNT.TIMEOUT``, with the second       8.3, 9.3
+                       frame of channels 0 and 2 of the
+                       ``smoke`` folder cut from 60 symbols
+                       after sync found to its end
+cnt_page_overrun       Page overrun in ``OVR_CNT``, the overrun   6.2, 7,
+                       pending bit and ``FRAMES_LOST``, with the  8.3
+                       sink stalled and channel 1 disabled so
+                       that the second frame of channel 0 finds
+                       both pages taken
+cnt_abort_slip         ``ABT_CNT.SLIP`` over the ``slip_ramp``    8.3, 9.3
+                       folder, the second frame of every channel
+                       aborted
+cnt_input_overrun      Input overruns of one channel and of       4.2, 8.3,
+                       every channel in turn against a full       8.5
+                       FIFO, saturation, clears under traffic,
+                       pending bits and ``irq`` after the clears
+ovr_every_beat         Overrun beats at phases 2 to 15 of every   4.2, 8.3,
+                       slot behind a filler beat at phase 1,      8.5, 10
+                       ``OVR_CNT`` and ``OVR_PEND`` read and
+                       cleared to the cycle (beats up to C - 4)
+apb_full_rate          Back-to-back accesses of every kind while  8.1, 10
+                       ``clean_all128`` plays, reads against the
+                       model, completion in the cycle that the
+                       start phase gives, every frame delivered
+cfg_slot               Enable against the beats around its        9.1
+                       completion, a beat sent at phase 8 into
+                       an empty FIFO leaving at the next
+                       phase 0, and a ``CRC_DROP`` write against
+                       the beat that completes the CRC, for
+                       access phases 5 to 15 of the slot before
+                       and 0 and 1 of the slot of that beat
+reset_mid_access       Reset at every cycle of an access from     3, 8.1
+                       setup to completion, the access carried
+                       out once after reset and completing at
+                       phase 7, an access set up in the first
+                       cycle after reset
+ovr_double             Input and page overrun of one channel in   10
+                       one slot, ``OVR_CNT`` advancing by both
+=====================  =========================================  ===========
+
+The tests named with ``_8ch`` run the test of the same name with 8 channels.
+
 4 Scenario tests
 ================
 
@@ -181,6 +240,8 @@ inverted              Inverted-polarity lock
 b2b_opposite          Back-to-back bursts with opposite frequency offsets
 rate_change           Symbol-rate change while the channel carries a frame
 impulse_preamble      Clipped impulse inside the preamble
+impulse_payload       Impulse of a whole symbol inside the payload, frame
+                      delivered with ``CLIP``
 amp_range             Input levels from -50 to -10 dBFS
 clear_midframe        Clear command inside a frame, counted in ``ABT_CNT``
 crc_error             Bad CRC delivered flagged, or dropped with ``CRC_DROP``
@@ -189,11 +250,17 @@ reset_midtraffic      Reset during frames, frames after it delivered
 reset_midtraffic_bp   Same, ``m_axis_tready`` high 50% of cycles
 isolation_A to C      Channel 5 with idle, saturated and noisy neighbours
 isolation_b2b         Channel 5 alone, reference for the isolation comparison
-awgn_ebn0_4, _7       Bit error rate within 1 dB of coherent BPSK
+isolation_saturated   Frames of channel 5 identical in isolation_A and _B
+isolation_noise       Same for isolation_A and _C
+isolation_spacing     Same for isolation_A and isolation_b2b
+awgn_ebn0_4 to _8     Bit error rate within 1 dB of coherent BPSK, at 4, 6, 7
+                      and 8 dB Eb/N0
 offset_awgn_ebn0_7    Same at the 2.4 kHz and 100 ppm extremes
 acq_rate_0 to 2       At least 99% of frames acquired at 10 dB Eb/N0, at 9.6,
                       4.8 and 2.4 kbaud
 noise_only            At most one false start per 100,000 noise symbols
+noise_only_sq_reset   Same with noise at -70 dBFS and the squelch at its
+                      reset level
 adjacent              Equal-power neighbours 12.5 kHz above and below, no
                       frame lost
 adjacent_strong       Acquisition with one neighbour 10 dB stronger
@@ -204,6 +271,18 @@ slip_180              Carrier phase step of 180 degrees in the payload,
 slip_ramp             Carrier phase turned by two cycles over 48 symbols in
                       the payload, a cycle slip, frame aborted, next frame
                       acquired
+header_level          Header fields within their bounds for frames of 0 and
+                      64 bytes at -50 and -10 dBFS, at every rate
+header_offset_0 to 2  Same at the four corners of 2.4 kHz and 100 ppm and
+                      10 dB Eb/N0, at 9.6, 4.8 and 2.4 kbaud
+header_snr_4          SNR and the other fields for frames of 0 and 64 bytes
+                      alternating at 4 dB Es/N0, at 9.6 kbaud
+header_snr_20         Same at 20 dB Es/N0, at every rate
+header_clip           Bursts from 6 dB below to 3 dB above full scale, which
+                      clip, delivered exactly with RSSI within the bound for
+                      clipped input
+header_inverted       ``INVERTED`` of inverted and upright bursts sent with
+                      zero carrier phase, at every rate and both level edges
 ====================  ==========================================================
 
 The acquisition tests send 400 bursts with 4-byte payloads at 10 dB Eb/N0,
@@ -225,8 +304,9 @@ noise whose mean power is 3 dB below the opening level. They must never read
 scores the ``STATUS`` samples after the result checker.
 
 The isolation invariant holds when the lines of channel 5 are identical in the
-results of the four isolation folders. That comparison is made by the result
-checker in its comparison mode, outside the test list.
+results of the four isolation folders. The result checker makes that
+comparison in its comparison mode, in the three comparison tests of the test
+list, once the folders have run.
 
 5 Cover points
 ==============
