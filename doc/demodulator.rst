@@ -136,8 +136,11 @@ sets CLIP in its side band, whether or not it is blanked.
 ------------------------------------
 
 RSSI and the squelch are formed from the in-band power of the channel,
-measured on the decimator output of section 4.3 at 4 sps, so that the noise
-outside the band of the burst does not hold the squelch open. The AGC hands
+measured at 4 sps on the band-limited sample z(n) of section 4.4.1, so that
+neither the noise outside the band of the burst nor the leakage of an
+adjacent channel holds the squelch open. At 4.8 and 2.4 kbaud z(n) is the
+decimator output of section 4.3, and at 9.6 kbaud it is that output through
+the band limit of section 4.4.1, four samples late. The AGC hands
 on CLIP, SQ = 0, FREQ = 0 and the gain code of each beat in the side band,
 the gain code in the field that carries RSSI further down the chain. The code is G = 8 min(E, 23) + j, where j is the
 3-bit mantissa bin of section 3.3, and the decimator hands on the code of the
@@ -145,11 +148,12 @@ last beat of each sample.
 
 The burst detector ``mtk_burst_det`` belongs to the AGC and burst detector
 unit and sits beside the filter array on the decimator output, with the
-same latency of 18 clocks. For each 4-sps sample x = xi + j xq of a channel
-it updates its power average B, an unsigned 25-bit word with 6 fraction
+same latency of 18 clocks. For each 4-sps sample z = zi + j zq of a channel
+(``m_lag0`` of the filter array, 2 clocks after ``s_valid``) it updates its
+power average B, an unsigned 25-bit word with 6 fraction
 bits, as
 
-    p = xi^2 + xq^2,   B' = B + p - floor(B / 64),
+    p = zi^2 + zq^2,   B' = B + p - floor(B / 64),
 
 so that B / 64 is the mean of p with a time constant of 64 samples
 (16 symbols). The RSSI of the sample is computed from B', referred to the
@@ -182,7 +186,9 @@ of P. The squelch of a channel opens when RSSI is -SQ_LEVEL or higher and
 closes when RSSI is -SQ_LEVEL - 3 or lower. In between it keeps its state. A
 clear zeroes B and closes the squelch. B keeps running in tracking mode.
 
-On a burst at 10 dB Eb/N0, B rises 5.4 dB above the noise at every rate. With
+On a burst at 10 dB Eb/N0, B rises 5.4 dB above the noise at 4.8 and 2.4
+kbaud and about 8.7 dB at 9.6 kbaud, where the band limit removes half of the
+noise. With
 SQ_LEVEL set 3 dB above the RSSI of the noise alone, the squelch opens within
 about 10 symbols of the preamble and stays shut on the noise (section 10.3).
 
@@ -335,8 +341,9 @@ preamble, so the carrier offset of a burst is estimated feed-forward from its
 preamble and loaded into the derotator's frequency word, and the FLL then
 tracks the residual. The symbol timing is estimated from the same samples and
 loaded into the timing NCO at the same time. The estimator ``mtk_freq_est``
-works on the decimator output x(n), the 4-sps input of the filters of
-section 5. It does not use the matched-filter output, because the matched
+works on the band-limited samples z of section 4.4.1, formed from the
+decimator output x(n), the 4-sps input of the filters of section 5. It does
+not use the matched-filter output, because the matched
 filter passes the two tones of the alternating preamble, at f + Rs / 2 and
 f - Rs / 2, with unequal gains once the offset f exceeds a few percent of the
 symbol rate Rs, and its output is then pulled towards the stronger tone.
@@ -347,32 +354,61 @@ symbol rate Rs, and its output is then pulled towards the stronger tone.
 Every 4-sps sample n of a channel updates five sums that leak with a
 coefficient of 2^-4 (``EST_LEAK``, a time constant of 4 symbols):
 
-    C1 from x(n) conj(x(n - 1)),
-    C4 from x(n) conj(x(n - 4)),
-    C16 from x(n) conj(x(n - 16)),
-    P from abs(x(n))^2,
-    T from abs(x(n))^2 (-j)^n,
+    C1 from z0 conj(z1),
+    C4 from z0 conj(z4),
+    C16 from z0 conj(z16),
+    P from abs(z0)^2,
+    T from abs(z0)^2 (-j)^n,
 
 where the power of -j takes n as the SIDX of the sample modulo 4. Each
 component of a sum S is updated with its term t as
 
     S' = S + t - floor(S / 16),
 
-so that S / 16 is the average of t. The lagged samples are not kept by the
-estimator. The filter array hands x(n - 1), x(n - 4) and x(n - 16) of the
-line row it reads for the sample to the estimator (section 4.4.5).
+so that S / 16 is the average of t. At 4.8 and 2.4 kbaud zk is the sample
+x(n - k) itself. At 9.6 kbaud the decimator passes the whole 38.4 kS/s band,
+so the leakage of an adjacent channel 12.5 kHz away, which the channelizer
+leaves between about 6.5 and 11 kHz, would enter P, the lag products and
+the power B of section 3.4. There zk is x(n - 4 - k) through a symmetric
+nine-tap band limit,
 
-On the alternating preamble, x(n) conj(x(n - 4)) is a non-negative multiple
-of -exp(j 2 pi f / Rs) and x(n) conj(x(n - 16)) one of exp(j 8 pi f / Rs),
+    zk = sat_10(floor((sum over i = 0 to 8 of h(i) x(n - k - i) + 32) / 64)),
+    h = (-3, -4, 4, 20, 30, 20, 4, -4, -3),
+
+for k = 0, 1, 4 and 16, where x(n) is the decimator output of the sample and
+x(n - 1) to x(n - 32) are the samples of the line row. The four values thus
+take the line taps 0 to 8, 1 to 9, 4 to 12 and 16 to 24, tap 0 being the
+sample itself. Every coefficient is a shift or a sum of two shifts (30 = 32 -
+2, 20 = 16 + 4, 3 = 2 + 1), and the pairs around the centre share a pre-add.
+The sum before the shift needs 17 bits, and the result saturates to -511 to
+511. The coefficients add up to 64, so the gain is one at 0 Hz, and it is
++0.8 to -2.7 dB up to 7.2 kHz (the outer preamble tone at a 2.4 kHz offset),
+-6.4 dB at 8.4 kHz (0.625 Rs + 2.4 kHz), -22 dB at 11 kHz and -35 dB at
+12.5 kHz. The leakage of a neighbour at the level of the burst falls from
+-8.7 dB to -15 dB of the burst's power. The band limit delays the estimate by
+exactly four samples, one symbol, which leaves the power of -j in T
+unchanged. The lagged samples are not kept by the estimator. The filter
+array forms z0, z1, z4 and z16 from the line row it reads for the sample and
+hands them to the estimator and z0 also to the burst detector (section
+4.4.5).
+
+On the alternating preamble, z0 conj(z4) is a non-negative multiple
+of -exp(j 2 pi f / Rs) and z0 conj(z16) one of exp(j 8 pi f / Rs),
 whatever the timing and whatever the gains of the two tones. C4 thus gives f
 modulo Rs and C16 gives f modulo Rs / 4, with less noise. C1 is the
 delay-and-multiply estimate at one sample, arg C1 = pi f / (2 Rs), which is
 unambiguous for abs(f) < 2 Rs. Behind the CIC it reads low, by a factor of
 about 0.76 at 4.8 kbaud and 0.70 at 2.4 kbaud over the whole range, which
 the combination of section 4.4.3 corrects. It only has to pick the whole
-turns of C4, so its noise (about 0.1 Rs rms) does no harm within 0.5 Rs. On
-random data the terms of C4 and C16 have zero mean, so data or noise in the
-sums adds noise but no bias.
+turns of C4, so its noise (about 0.1 Rs rms) does no harm within 0.5 Rs. At
+9.6 kbaud the band limit weights the two tones so unequally that C1 reads
+only 0.1 to 0.2 of the offset, and C1 is not used there, because the
+offsets of up to 2.4 kHz (0.25 Rs) lie within the half turn of C4 around
+zero. On random data the terms of C4 and C16 have zero mean, so data or
+white noise in the sums adds noise but no bias. The band-limited noise of
+9.6 kbaud is correlated over a few samples, which adds a small bias to C4
+(-0.18 of the noise power) but none to C16, from which the estimate is
+taken.
 
 The power abs(x)^2 of the preamble has a line at the symbol rate whatever
 the carrier offset, with its peaks at the symbol centres, so the angle of T
@@ -388,7 +424,8 @@ State    Meaning                                           Busy
 =======  ================================================  =====
 WAIT     Sums running, judged on every sample              1
 SOLVE    Three samples, sums held, angles computed         1
-SETTLE   20 samples after the estimate (``EST_SETTLE``)    1
+SETTLE   21 or 22 samples after the estimate               1
+         (``EST_SETTLE``)
 IDLE     Estimate given and settled, or TRACK seen         0
 =======  ================================================  =====
 
@@ -396,19 +433,40 @@ In WAIT every sample updates the sums and increments a count that saturates
 at 31. After the update the sums are coherent when all of
 
     count >= 24 (``EST_COUNT``),
-    16 mag(C4) >= 9 P,   16 mag(C16) >= 9 P   (``EST_COHERENCE``),
+    16 mag(C4) >= c P,   16 mag(C16) >= c P   (``EST_COHERENCE``),
 
-hold, where mag(z) = max(abs Re z, abs Im z) + floor(min(abs Re z, abs Im z)
-/ 2), which reads up to 11.8 % high. A coherent sample moves the channel to
+and at 9.6 kbaud also 16 mag(T) >= 4 P (``EST_LINE``), hold, with c = 9 at
+4.8 and 2.4 kbaud and c = 12 at 9.6 kbaud, where mag(z) = max(abs Re z,
+abs Im z) + floor(min(abs Re z, abs Im z) / 2), which reads up to 11.8 %
+high. The band-limited noise of 9.6 kbaud passes c = 9 about once in 1000
+samples, and the preamble there reads 0.7 or more at 10 dB Eb/N0. The test on
+T rejects a single tone, such as the 7.7 kHz tone of a neighbour's preamble,
+whose power has no line at the symbol rate. A coherent sample moves the channel to
 SOLVE. The next three samples of the channel compute the angles from the held
 sums, and the third of them carries the estimate (``m_est_valid``) and moves
-the channel to SETTLE. SETTLE covers the following 20 samples, while the
-filters still hold samples from before the correction, and is followed by
-IDLE. The sample that carries the estimate is not counted in SETTLE.
+the channel to SETTLE. SETTLE covers the following ``EST_SETTLE`` samples and
+is followed by IDLE. The sample that carries the estimate is not counted in
+SETTLE.
+
+``EST_SETTLE`` is 21 at 9.6 kbaud and 22 at 4.8 and 2.4 kbaud, so SETTLE
+ends at the first sample whose symbol strobe uses only matched-filter outputs
+with a corrected centre tap. The estimate of sample n reaches the derotator
+at sample n + 3, and at 4.8 and 2.4 kbaud the CIC output of n + 3 still
+holds beats of n + 2. A strobe at sample k takes the outputs of k - 3 to k,
+and the centre tap of the output of k - 3 is sample k - 19, so the first
+clean strobe is at n + 22 (n + 23). The outer taps then still hold
+uncorrected samples for up to 14 more samples. Their weight is small, and
+neither the PLL, which restarts on the first symbol after SETTLE, nor the
+FLL, which removes about 1/840 of its error per sample, loses anything
+measurable. Holding SETTLE until the filters contain only corrected samples
+(36 and 37) costs about four symbols of lock time and delivers no more bursts
+(section 10.1), and after an estimate that lands at symbol 16 it would leave
+only about 7 preamble symbols for the dotting run.
 
 On the alternating preamble abs(C4) / P tends to S / (S + N) for a
-signal-to-noise ratio S / N per 4-sps sample, about 0.7 at 10 dB Eb/N0, and
-the estimate leaves about 8 symbols into the preamble at that level (section
+signal-to-noise ratio S / N per 4-sps sample, about 0.7 at 10 dB Eb/N0 (0.9
+at 9.6 kbaud, where the band limit removes half of the noise), and the
+estimate leaves about 8 symbols into the preamble at that level (section
 10.1). On noise it is about 0.2 on average, and both ratios must pass
 together. The sums run whatever the squelch, so the estimate lands as soon as
 enough preamble has arrived, whether the squelch opened on the noise ahead
@@ -456,14 +514,15 @@ it stays below 2^17 because the CORDIC gain of 1.65 on a vector of at most
 
 The angles are combined in units of 2^-20 Rs, 23 bits wide:
 
-    u1  = floor(K a1 / 4),   K = 16, 21 or 23 for D = 1, 2 or 4,
+    u1  = floor(K a1 / 4),   K = 0, 21 or 23 for D = 1, 2 or 4,
     u4  = a4 - 2^19, taken modulo 2^20 as a signed value,
     v4  = u4 + c20(u1 - u4 + 2^19),
     u16 = floor(a16 / 4),
     u   = u16 + c18(v4 - u16 + 2^17),
 
 where ck() clears the k lowest bits. u1 covers -2 Rs to 2 Rs with the gain K
-/ 16 that corrects the reading of C1 behind the CIC, u4 and u16 give the
+/ 16 that corrects the reading of C1 behind the CIC (K = 0 at 9.6 kbaud, where
+v4 is the turn of u4 nearest zero), u4 and u16 give the
 offset modulo Rs and Rs / 4, and u takes its whole quarter turns of Rs from
 v4. A unit of u is 1 / (4 D) of 1/16 of a frequency-word LSB, so the estimate
 is
@@ -487,8 +546,8 @@ The word lengths are listed below.
 =========================  =====  ============================================
 Quantity                   Bits   Format
 =========================  =====  ============================================
-Input x, I and Q           10     Decimator output, and the three lagged
-                                  samples from the filter array
+Input z0, z1, z4, z16      10     I and Q, from the filter array
+Band limit sum             17     Per component, before the shift by 6
 Product terms              21     Exact, per component
 Power term                 20     Unsigned
 C1, C4, C16, T             24     Per component, 16 times the average
@@ -510,20 +569,24 @@ which kept its own history of 8 samples and y(n - 1).
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The landing time and the error of the estimate at 10 dB Eb/N0 are listed in
-section 10.1. The estimate leaves about 8 symbols into the preamble (13 at
-the 99th percentile) and is within about 0.02 Rs in 99 % of bursts.
+section 10.1. The estimate leaves about 8 symbols into the preamble (11 at
+the 99th percentile), one symbol later at 9.6 kbaud because of the band
+limit and its higher threshold, and is within about 0.02 Rs in 99 % of
+bursts.
 
 The range is abs(f) < 2 Rs for C1, so a burst at +-2.4 kHz at 2.4 kbaud
 (abs(f) = Rs) lies in the middle of its whole turn of C4 and is read at the
 opposite edge only when the noise of C1 exceeds 0.5 Rs, which section 10.1
-counts as a wrong turn. The estimate exceeds the 18-bit frequency word at
-9.6 kbaud beyond +-4.8 kHz, where the derotator limits it.
+counts as a wrong turn. At 9.6 kbaud, where K = 0, the range is abs(f) < 0.5
+Rs (4.8 kHz), which is also where the estimate would exceed the 18-bit
+frequency word.
 
 4.4.5 Ports and use by the FLL and timing unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The unit ``mtk_freq_est`` sits beside the filter array and takes the same
-decimator output, one 4-sps sample of a channel per slot. It answers 18
+The unit ``mtk_freq_est`` sits beside the filter array and takes the
+band-limited samples that the filter array forms from its line row, one
+4-sps sample of a channel per slot. It answers 18
 clocks after ``s_valid`` on every sample, the latency of the filter array,
 so its outputs reach the FLL and timing unit with the filter outputs of the
 same tag. Its ports are listed below.
@@ -533,13 +596,12 @@ Port              Width   Meaning
 ================  ======  =================================================
 ``s_valid``       1       Sample strobe, once per 4-sps sample
 ``s_tag``         86      Slot tag (CH, RATE, SIDX, CLR, REACQ, TRACK used)
-``s_line_i``      10      Decimator output, I
-``s_line_q``      10      Decimator output, Q
-``s_lag_valid``   1       Lagged samples from the filter array, 2 clocks
-                          after ``s_valid``
-``s_lag1``        20      x(n - 1), Q in the upper 10 bits
-``s_lag4``        20      x(n - 4)
-``s_lag16``       20      x(n - 16)
+``s_lag_valid``   1       z0 from the filter array, 2 clocks after
+                          ``s_valid``
+``s_lag0``        20      z0 of section 4.4.1, Q in the upper 10 bits
+``s_lag1``        20      z1, one clock after ``s_lag_valid``
+``s_lag4``        20      z4, one clock after ``s_lag_valid``
+``s_lag16``       20      z16, one clock after ``s_lag_valid``
 ``m_valid``       1       Result of the sample, 18 clocks after ``s_valid``
 ``m_est_valid``   1       The estimate leaves with this sample
 ``m_est_freq``    21      Estimate E, zero without ``m_est_valid``
@@ -549,8 +611,18 @@ Port              Width   Meaning
 ``m_est_settle``  1       State SETTLE
 ================  ======  =================================================
 
-The filter array drives them on its ports ``m_lag_valid``, ``m_lag1``,
-``m_lag4`` and ``m_lag16``, from the line row it reads for the sample. At a
+The filter array drives them on its ports ``m_lag_valid``, ``m_lag0``,
+``m_lag1``, ``m_lag4`` and ``m_lag16``, from the line row it reads for the
+sample and the decimator output, by the rate of the tag. At 4.8 and 2.4
+kbaud they are x(n), x(n - 1), x(n - 4) and x(n - 16). At 9.6 kbaud each is
+the band limit of section 4.4.1 over nine taps, 4 pre-adds and the shift
+and add terms per component, 8 sums in all. Each value is pre-added in the
+clock in which its taps are read and summed, rounded and saturated in the
+next. z0 takes the sample and row A of the line, read at ``s_valid``, so it
+leaves with ``m_lag_valid``. z1, z4 and z16 take samples of row B, read a
+clock later, so they follow one clock after ``m_lag_valid``, and the
+estimator writes its row back 15 clocks after ``s_valid``.
+``m_lag0`` also feeds the burst detector. At a
 sample whose tag clears the channel they read as zero, as in the filters.
 The estimator no longer reads the side band.
 
@@ -561,7 +633,7 @@ it writes E, saturated to 18 bits, in place of the FLL correction, so the
 derotator adds it at the first beat of sample n + 3 through the history like
 any correction (section 4.2) and limits the word to ``FREQ_LIMIT``. The same
 sample loads the timing NCO (section 6.3). The FLL resumes after SETTLE, once
-the filters hold only corrected samples. The symbols of the samples with
+the centre taps of the filters hold corrected samples. The symbols of the samples with
 ``m_est_settle`` leave the FLL and timing unit as zero with SETTLE set in the
 side band (section 6.4), because the filters then mix samples from before and
 after the correction.
@@ -1090,7 +1162,16 @@ last symbol with D(n) or SETTLE set and never inside a preamble that has
 already formed a dotting run or brought a carrier estimate. Without the
 restart, a search that noise opened ahead of the burst could time out just
 after the estimate, and its REACQ would clear the frequency word halfway
-through the preamble. A frame ends at END or ABORT. ``STATUS.BUSY`` is the state after the symbol,
+through the preamble.
+
+A search timeout raises REACQ only when a symbol of the search had SETTLE
+set, that is when SETTLE started the search or restarted its timer. The row
+keeps this as one bit, set with SETTLE and cleared when a search starts
+without it. Any other search ends quietly, because the estimator is then
+still in WAIT, the frequency word is zero and the timing loop runs at its
+nominal step, so a REACQ would restore nothing. It would only take 8 beats
+to arrive and could meet an estimate that lands in the meantime, which it
+would discard (section 4.4.2). A frame ends at END or ABORT. ``STATUS.BUSY`` is the state after the symbol,
 and is high unless the channel is idle. As in the PLL, a symbol whose tag GEN
 differs from the GEN stored with the row is processed from the reset state.
 
@@ -1102,8 +1183,8 @@ Event      Condition
 =========  ====================================================================
 CONFIG     Tag CFGPEND set and the channel idle after the symbol. It is sent
            at every such symbol until the change takes effect.
-REACQ      END, an abort other than CLEAR, a search timeout, or ``s_slip`` high
-           in any state
+REACQ      END, an abort other than CLEAR, a search timeout after SETTLE, or
+           ``s_slip`` high in any state
 TRACK      Sync found
 =========  ====================================================================
 
@@ -1181,8 +1262,12 @@ Parameter           Value            Meaning
 ``EST_LEAK``        2^-4             Carrier estimator sum coefficient, per
                                      4-sps sample
 ``EST_COUNT``       24               Samples in WAIT before an estimate
-``EST_COHERENCE``   9/16             Smallest abs(C4) and abs(C16) over P
-``EST_SETTLE``      20               Samples blanked after an estimate
+``EST_COHERENCE``   9/16, 12/16      Smallest abs(C4) and abs(C16) over P,
+                                     4.8 and 2.4 kbaud, and 9.6 kbaud
+``EST_LINE``        4/16             Smallest abs(T) over P at 9.6 kbaud,
+                                     no test at the other rates
+``EST_SETTLE``      22, 21           Samples blanked after an estimate, 4.8
+                                     and 2.4 kbaud, and 9.6 kbaud
 ``FLL_SCALE``       2^-13            Error scaling, narrow pair
 ``FLL_GAIN_ACQ``    2^-3 / D         Acquisition gain, after the estimate
 ``FLL_GAIN_TRACK``  2^-3 / D         Tracking gain
@@ -1226,8 +1311,8 @@ Total of all banks          1,904     1,760
 
 The side band gains the bit SETTLE (27 bits), and between the AGC and the
 filter array its RSSI field carries the gain code G. The filter array hands
-three lagged samples of its line row to the estimator (60 bits of wiring, no
-storage).
+four band-limited samples to the estimator and one of them to the burst
+detector (80 bits of wiring, no storage).
 
 10 Model results
 ================
@@ -1240,14 +1325,18 @@ squelch at its reset level (SQ_LEVEL 60), so the squelch is open on the
 noise ahead of the burst. Every figure in this section was measured by
 ``make demod-model``.
 
-Six configurations are compared. The first is the design as described in
+Eight configurations are compared. The first is the design as described in
 sections 3 to 9. The second is the description before the acquisition was
 revised: the carrier window of 16 symbols aligned on the wide-band squelch,
 six settling symbols, the PLL gain set by the input level and sync found
-waiting for LOCK. The other four each take one measure back from the design:
+waiting for LOCK. The next four each take one measure back from the design:
 the timing preset of section 4.4.3, the amplitude normalisation of section
 7.1, the release of sync found from LOCK (section 8.1), and the FLL in
-acquisition at its former gain with the wide pair at 4.8 and 2.4 kbaud.
+acquisition at its former gain with the wide pair at 4.8 and 2.4 kbaud. The
+last two take the band limit of section 4.4.1 away at 9.6 kbaud, and hold
+SETTLE until the filters contain only corrected samples (36 samples at 9.6
+kbaud and 37 at the other rates, section 4.4.2). The model delivers a REACQ
+event 8 beats after the symbol that raised it, as the event store does.
 
 10.1 Acquisition
 ----------------
@@ -1261,12 +1350,14 @@ symbols from the first preamble symbol to LOCK.
 ====================  ======  ===============  ===============  ===============
 Configuration         Bursts  9.6 kbaud        4.8 kbaud        2.4 kbaud
 ====================  ======  ===============  ===============  ===============
-As designed           1000    100.0 (30 / 34)  100.0 (31 / 34)  100.0 (31 / 35)
-Previous description  300     57.7 (33 / 59)   37.3 (32 / 58)   46.3 (32 / 65)
-No timing preset      300     100.0 (30 / 34)  100.0 (30 / 34)  100.0 (31 / 35)
-PLL not normalised    300     98.7 (23 / 38)   98.0 (23 / 36)   96.3 (23 / 35)
-Sync found on LOCK    300     100.0 (30 / 34)  100.0 (30 / 34)  100.0 (31 / 35)
-FLL acquisition gain  300     98.0 (31 / 34)   88.0 (31 / 36)   95.7 (31 / 35)
+As designed           1000    100.0 (32 / 36)  100.0 (31 / 34)  100.0 (31 / 35)
+Previous description  300     56.7 (33 / 58)   36.0 (32 / 59)   46.3 (32 / 76)
+No timing preset      300     100.0 (32 / 35)  100.0 (31 / 35)  100.0 (31 / 35)
+PLL not normalised    300     97.7 (24 / 42)   96.7 (22 / 32)   96.3 (22 / 32)
+Sync found on LOCK    300     100.0 (32 / 35)  100.0 (31 / 34)  100.0 (31 / 35)
+FLL acquisition gain  300     97.7 (32 / 36)   87.7 (31 / 36)   96.0 (31 / 35)
+No band limit         300     100.0 (31 / 34)  100.0 (31 / 34)  100.0 (31 / 35)
+Settle 36 and 37      300     100.0 (36 / 39)  100.0 (35 / 38)  100.0 (35 / 39)
 ====================  ======  ===============  ===============  ===============
 
 The design meets the target of 99 % of frames acquired from the 32-symbol
@@ -1283,9 +1374,9 @@ the estimates more than half a symbol rate off.
 ====  ==============  ====  ====  ====  =========  ======  ======  ==========
 Rate  Landing median  90th  99th  Max   Error rms  99th    Max     Wrong turn
 ====  ==============  ====  ====  ====  =========  ======  ======  ==========
-9.6   7.9             9.7   12.7  16.4  0.0076     0.0204  0.0339  0
-4.8   7.9             9.0   10.9  14.8  0.0080     0.0196  0.0253  0
-2.4   8.0             9.8   11.5  14.0  0.0083     0.0215  0.0316  0
+9.6   9.8             11.8  14.7  16.5  0.0061     0.0172  0.0277  0
+4.8   7.9             9.0   10.8  11.9  0.0081     0.0196  0.0253  0
+2.4   7.9             9.7   11.1  12.7  0.0083     0.0215  0.0316  0
 ====  ==============  ====  ====  ====  =========  ======  ======  ==========
 
 The delay from the beat that carries the centre of the last sync symbol to
@@ -1304,14 +1395,14 @@ combinations of +-2.4 kHz and +-100 ppm in turn, and points with fewer than
 ====  ====================  ========  ========  ========  ========  ======
 Rate  Offsets               Eb/N0 dB  Theory    Limit     Model     Bits
 ====  ====================  ========  ========  ========  ========  ======
-9.6   0 Hz, 0 ppm           4         1.25e-02  2.29e-02  1.57e-02  32256
-9.6   0 Hz, 0 ppm           6         2.39e-03  5.95e-03  2.89e-03  80896
-9.6   0 Hz, 0 ppm           7         7.73e-04  2.39e-03  1.14e-03  94208
-9.6   0 Hz, 0 ppm           8         1.91e-04  7.73e-04  3.04e-04  101888
-9.6   +-2.4 kHz, +-100 ppm  4         1.25e-02  2.29e-02  1.53e-02  21504
-9.6   +-2.4 kHz, +-100 ppm  6         2.39e-03  5.95e-03  2.82e-03  71168
-9.6   +-2.4 kHz, +-100 ppm  7         7.73e-04  2.39e-03  8.97e-04  94720
-9.6   +-2.4 kHz, +-100 ppm  8         1.91e-04  7.73e-04  2.37e-04  101376
+9.6   0 Hz, 0 ppm           4         1.25e-02  2.29e-02  1.48e-02  59392
+9.6   0 Hz, 0 ppm           6         2.39e-03  5.95e-03  2.69e-03  95744
+9.6   0 Hz, 0 ppm           7         7.73e-04  2.39e-03  1.17e-03  100864
+9.6   0 Hz, 0 ppm           8         1.91e-04  7.73e-04  2.94e-04  101888
+9.6   +-2.4 kHz, +-100 ppm  4         1.25e-02  2.29e-02  1.61e-02  14336
+9.6   +-2.4 kHz, +-100 ppm  6         2.39e-03  5.95e-03  2.86e-03  66048
+9.6   +-2.4 kHz, +-100 ppm  7         7.73e-04  2.39e-03  8.99e-04  90112
+9.6   +-2.4 kHz, +-100 ppm  8         1.91e-04  7.73e-04  2.11e-04  99328
 2.4   +-2.4 kHz, +-100 ppm  7         7.73e-04  2.39e-03  1.14e-03  93696
 ====  ====================  ========  ========  ========  ========  ======
 
@@ -1322,8 +1413,8 @@ All 9 judged points are within the limit.
 
 On 48 channels of noise alone at -40 dBFS at 9.6 kbaud, with the squelch
 open (SQ_LEVEL 60) and the reset values of DOT_RUN and SYNC_ERR, the design
-made 2 frame starts in 1,200,000 symbols, 0.17 per 100,000 symbols against
-the limit of 1. The carrier estimator gave 0 estimates on the same noise.
+made 6 frame starts in 1,200,000 symbols, 0.50 per 100,000 symbols against
+the limit of 1. The carrier estimator gave 1 estimates on the same noise.
 
 The squelch was measured on 100 channels per rate. The in-band RSSI of noise
 alone at the level of a 10 dB Eb/N0 burst at -25 dBFS was read first, and
@@ -1334,7 +1425,74 @@ such bursts are listed below.
 ====  ===============  =================  =============  =============  =============
 Rate  Noise RSSI dBFS  Open on noise (%)  Bursts opened  Median symbol  Latest symbol
 ====  ===============  =================  =============  =============  =============
-9.6   -28              0.0000             100 of 100     3.3            8.0
+9.6   -32              0.0000             100 of 100     1.7            5.2
 4.8   -30              0.0000             100 of 100     2.2            6.2
 2.4   -30              0.0000             100 of 100     4.1            10.1
 ====  ===============  =================  =============  =============  =============
+
+10.4 Adjacent channels
+----------------------
+
+Each burst of this test has a neighbour 12.5 kHz above or below it, in turn,
+behind the channelizer's filter (pass band to 7.5 kHz, stop band from 11
+kHz). The neighbour sends random data or an endless alternating preamble, at
+the level of the burst or 10 dB above it, at the rate of the burst or at 9.6
+kbaud. The bursts are those of section 10.1, 100 per case. The share
+delivered and the bursts that brought no estimate are listed below.
+
+=============  ====  =========  ========  ========  =============  ===========
+Configuration  Rate  Neighbour  Its rate  Level dB  Delivered (%)  No estimate
+=============  ====  =========  ========  ========  =============  ===========
+As designed    9.6   data       9.6       +0        100.0          0
+As designed    9.6   data       9.6       +10       41.0           26
+As designed    9.6   preamble   9.6       +0        30.0           37
+As designed    9.6   preamble   9.6       +10       6.0            27
+As designed    4.8   data       4.8       +0        100.0          0
+As designed    4.8   data       4.8       +10       100.0          0
+As designed    4.8   preamble   4.8       +0        100.0          0
+As designed    4.8   preamble   4.8       +10       100.0          0
+As designed    4.8   data       9.6       +10       17.0           24
+As designed    2.4   data       2.4       +0        100.0          0
+As designed    2.4   data       2.4       +10       100.0          0
+As designed    2.4   preamble   2.4       +0        100.0          0
+As designed    2.4   preamble   2.4       +10       100.0          0
+As designed    2.4   data       9.6       +10       100.0          0
+No band limit  9.6   data       9.6       +0        92.0           8
+No band limit  9.6   data       9.6       +10       0.0            92
+No band limit  9.6   preamble   9.6       +0        0.0            95
+No band limit  9.6   preamble   9.6       +10       0.0            100
+FLL held       9.6   data       9.6       +0        100.0          0
+FLL held       9.6   data       9.6       +10       66.0           26
+FLL held       9.6   preamble   9.6       +0        43.0           37
+FLL held       9.6   preamble   9.6       +10       6.0            27
+=============  ====  =========  ========  ========  =============  ===========
+
+With a 9.6 kbaud neighbour 10 dB above a 9.6 kbaud burst, the band limit of
+section 4.4.1 raises the share delivered from 0.0 to 41.0 % with random data
+and from 0.0 to 6.0 % with a preamble. The target of 99 % is not reached
+next to such neighbours in 4 cases, so the neighbour problem is not yet
+solved: 9.6 kbaud with data at 9.6 kbaud +10 dB (41.0 %), 9.6 kbaud with
+preamble at 9.6 kbaud +0 dB (30.0 %), 9.6 kbaud with preamble at 9.6 kbaud
++10 dB (6.0 %), 4.8 kbaud with data at 9.6 kbaud +10 dB (17.0 %). With the
+FLL held after the estimate, random data 10 dB above gives 66.0 %, so part
+of the loss lies in the FLL, whose upper band-edge lobe (3.6 to 8.4 kHz at
+9.6 kbaud) takes in the leakage. A preamble neighbour at 9.6 kbaud puts a
+tone at 7.7 kHz, which the band limit cannot separate from the outer
+preamble tone of a burst at a 2.4 kHz offset (7.2 kHz).
+
+10.5 Search timeouts
+--------------------
+
+The bursts of this test follow 100 to 600 symbols of noise at 9.6 kbaud, so
+searches opened by the squelch time out ahead of the burst, some of them
+while the estimate lands. The design raises REACQ at a search timeout only
+after SETTLE (section 8.3), and is compared with a REACQ on every search
+timeout. A lost estimate is a REACQ that reached the estimator in SOLVE or
+SETTLE.
+
+======================  ======  =============  ==============
+Configuration           Bursts  Delivered (%)  Lost estimates
+======================  ======  =============  ==============
+As designed             500     100.0          0
+REACQ on every timeout  500     100.0          14
+======================  ======  =============  ==============

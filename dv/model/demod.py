@@ -47,9 +47,15 @@ GAINS = dict(
 # and leak of the in-band power. Normalised PLL: symbols of the first step and
 # the gains in radian per radian at any level.
 SLIDING = dict(
-    leak=2.0 ** -4, leak_c1=2.0 ** -4, coherence_c4=9 / 16, coherence_c16=9 / 16, min_count=24, settle=20,
-    squelch_leak=2.0 ** -6,
+    leak=2.0 ** -4, leak_c1=2.0 ** -4, coherence_c4=9 / 16, coherence_c16=9 / 16, min_count=24,
+    coherence_band=12 / 16, coherence_t=4 / 16,
+    settle={1: 21, 2: 22, 4: 22}, squelch_leak=2.0 ** -6,
 )
+
+# Band limit of the estimator and burst detector inputs at D = 1: nine line
+# taps, sum 64, centre four samples behind the newest
+BAND_TAPS = np.array([-3, -4, 4, 20, 30, 20, 4, -4, -3]) / 64.0
+EVENT_DELAY = 8                  # beats from the event's symbol to its REACQ
 NORMALISED = dict(
     first_steps=2, kp_first=2 * np.pi * 2.0 ** -3,
     kp_acq=2 * np.pi * 2.0 ** -4, ki_acq=2 * np.pi * 2.0 ** -8,
@@ -70,16 +76,23 @@ NORMALISED = dict(
 # search_from_estimate: the settling symbols restart the search timer
 # fll_acq: FLL in acquisition mode, "acq" (acquisition gain), "track"
 # (tracking gain and narrow pair) or "hold" (no correction)
+# fll_scale: factor on the FLL correction (0 holds the FLL after the estimate)
+# band_limit: estimator and burst detector take BAND_TAPS at D = 1
+# event_delay: beats from a REACQ's symbol to the sample that carries it
+# timeout_reacq: a search timeout raises REACQ "always", or only after
+# "settle" (a search that saw SETTLE)
 OPTIONS = dict(
     estimator="sliding", freq_preset=None, search_from_dots=True, inband_squelch=True,
     timing_preset=True, pll_normalised=True, sync_on_lock=False, fll_wide_rates=(),
     search_from_estimate=True, fll_acq="track", sliding=None, normalised=None,
+    fll_scale=1.0, band_limit=True, event_delay=EVENT_DELAY, timeout_reacq="settle",
 )
 
 # the acquisition before the estimator redesign
 PREVIOUS = dict(
     estimator="window", inband_squelch=False, timing_preset=False, pll_normalised=False,
     sync_on_lock=True, fll_wide_rates=(1, 2), search_from_estimate=False, fll_acq="acq",
+    band_limit=False, timeout_reacq="always",
 )
 
 
@@ -200,6 +213,8 @@ class Demodulator:
         self.previous_sq = zeros(bool)
         self.settling = zeros(bool)
         self.estimates = [[] for _ in range(count)]
+        self.reacq_due = np.full(count, -1)
+        self.lost_estimates = 0
 
         # timing
         self.theta = zeros()
@@ -228,6 +243,9 @@ class Demodulator:
         self.reacquire(np.ones(count, dtype=bool), clear=True)
 
     def reacquire(self, mask, clear=False):
+        self.lost_estimates += int((mask & ((self.est_state == SOLVE)
+                                            | ((self.est_state == SETTLE) & ~clear))).sum())
+        self.reacq_due[mask] = -1
         self.track[mask] = False
         preset = self.o["freq_preset"]
         landed = self.est_state != WAIT
@@ -394,11 +412,11 @@ class Demodulator:
         rs = 65536.0 / (4 * self.decimation)
         state = self.est_state
         state[self.track] = IDLE
-        line = self.line
-        power = np.abs(line[:, 0]) ** 2
+        z = self.band
+        power = np.abs(z[0]) ** 2
         rotation = (-1j) ** (self.index % 4)
-        terms = np.stack([line[:, 0] * np.conj(line[:, 1]), line[:, 0] * np.conj(line[:, 4]),
-                          line[:, 0] * np.conj(line[:, 16]), power + 0j, power * rotation,
+        terms = np.stack([z[0] * np.conj(z[1]), z[0] * np.conj(z[4]),
+                          z[0] * np.conj(z[16]), power + 0j, power * rotation,
                           np.zeros(self.count)], axis=1)
         waiting = state == WAIT
         leak = np.array([s["leak_c1"], s["leak"], s["leak"], s["leak"], s["leak"], 0.0])
@@ -408,9 +426,14 @@ class Demodulator:
         # The angles take three more samples, with the sums held, and the
         # estimate leaves with the third.
         sums = self.est_sums
+        c4, c16, t = s["coherence_c4"], s["coherence_c16"], 0.0
+        if self.decimation == 1 and self.o["band_limit"]:
+            c4 = c16 = s["coherence_band"]
+            t = s["coherence_t"]
         coherent = (waiting & (self.est_count >= s["min_count"])
-                    & (magnitude(sums[:, 1]) >= s["coherence_c4"] * sums[:, 3].real)
-                    & (magnitude(sums[:, 2]) >= s["coherence_c16"] * sums[:, 3].real))
+                    & (magnitude(sums[:, 1]) >= c4 * sums[:, 3].real)
+                    & (magnitude(sums[:, 2]) >= c16 * sums[:, 3].real)
+                    & (magnitude(sums[:, 4]) >= t * sums[:, 3].real))
         solving = state == SOLVE
         self.est_position[solving] += 1
         valid = solving & (self.est_position >= 3)
@@ -419,15 +442,20 @@ class Demodulator:
         estimate = np.zeros(self.count)
         if valid.any():
             c = sums[valid]
-            # C1 reads low behind the CIC, by a factor that depends on the rate
-            f1 = 2 * rs * np.angle(c[:, 0]) / np.pi * C1_SCALE[self.decimation]
+            # C1 reads low behind the CIC, by a factor that depends on the
+            # rate. Behind the band limit it is not used, because C4 alone
+            # covers +-Rs / 2.
+            scale = C1_SCALE[self.decimation]
+            if self.decimation == 1 and self.o["band_limit"]:
+                scale = 0.0
+            f1 = 2 * rs * np.angle(c[:, 0]) / np.pi * scale
             g4 = rs * np.angle(-c[:, 1]) / (2 * np.pi)
             f4 = g4 + rs * np.round((f1 - g4) / rs)
             g16 = rs * np.angle(c[:, 2]) / (8 * np.pi)
             estimate[valid] = g16 + rs / 4 * np.round(4 * (f4 - g16) / rs)
             index = np.flatnonzero(valid)
             state[index] = SETTLE
-            self.est_settle[index] = s["settle"]
+            self.est_settle[index] = s["settle"][self.decimation]
             if self.o["timing_preset"]:
                 # symbol centres where the symbol-rate line of abs(x)^2 peaks
                 self.theta[index] = np.mod(self.index / 4.0
@@ -446,10 +474,20 @@ class Demodulator:
 
     def sample(self, x):
         g = self.g
+        due = (self.reacq_due >= 0) & (self.reacq_due <= self.beat - 1)
+        if due.any():
+            self.reacquire(due)
         self.line = np.roll(self.line, 1, axis=1)
         self.line[:, 0] = x
+
+        # lagged samples of the estimator, band-limited at D = 1
+        if self.decimation == 1 and self.o["band_limit"]:
+            self.band = {k: np.clip(self.line[:, k:k + len(BAND_TAPS)] @ BAND_TAPS, -511, 511)
+                         for k in (0, 1, 4, 16)}
+        else:
+            self.band = {k: self.line[:, k] for k in (0, 1, 4, 16)}
         if self.o["inband_squelch"]:
-            self.inband(x)
+            self.inband(self.band[0])
         mf = self.line @ MF
         a_narrow, b_narrow = self.line @ NARROW[0], self.line @ NARROW[1]
 
@@ -480,7 +518,7 @@ class Demodulator:
             elif self.o["fll_acq"] == "hold":
                 acquiring = 0.0 * e_narrow
             correction = np.where(self.track, g["fll_track"] * e_narrow, acquiring)
-            correction = np.where(busy, 0.0, correction)
+            correction = np.where(busy, 0.0, correction) * self.o["fll_scale"]
             self.corrections[-1] = np.where(valid, estimate, correction)
 
         # timing error from the narrow pair, normalized by its average power
@@ -598,6 +636,12 @@ class Demodulator:
             if isinstance(event, dict):
                 event["snr"] = float(self.snr[ch])
                 self.frames[ch].append(event)
+            if event == "quiet":
+                continue
+            if self.o["event_delay"]:
+                if self.reacq_due[ch] < 0:
+                    self.reacq_due[ch] = beat + self.o["event_delay"]
+                continue
             mask = np.zeros(self.count, dtype=bool)
             mask[ch] = True
             self.reacquire(mask)
@@ -654,6 +698,9 @@ class FrameSync:
         if self.state == "idle" and (squelch or dotting or restart):
             self.state = "search"
             self.searched = 0
+            self.settled = False
+        if self.state == "search" and settle:
+            self.settled = True
         if self.state != "search":
             return "timeout" if slip else None
         self.searched += 1
@@ -682,7 +729,9 @@ class FrameSync:
         if slip or self.searched >= p["search_timeout"]:
             self.state = "idle"
             self.clear_history()
-            return "timeout"
+            if slip or self.settled or self.o["timeout_reacq"] == "always":
+                return "timeout"
+            return "quiet"
         return None
 
     def frame_symbol(self, bit, squelch, locked, slip):

@@ -13,6 +13,7 @@ import time
 from multiprocessing import Pool
 
 import numpy as np
+from scipy import signal
 
 import airframe
 import channel
@@ -40,8 +41,21 @@ CONFIGS = [
     ("PLL not normalised", dict(DESIGN, pll_normalised=False)),
     ("Sync found on LOCK", dict(DESIGN, sync_on_lock=True)),
     ("FLL acquisition gain", dict(DESIGN, fll_acq="acq", fll_wide_rates=(1, 2))),
+    ("No band limit", dict(DESIGN, band_limit=False)),
+    ("Settle 36 and 37", dict(DESIGN, sliding=dict(settle={1: 36, 2: 37, 4: 37}))),
 ]
 BER_CONFIGS = ("As designed",)
+
+# Neighbour cases: kind, level above the burst and rate (None: the burst's)
+NEIGHBOURS = [("data", 0.0, None), ("data", 10.0, None), ("preamble", 0.0, None),
+              ("preamble", 10.0, None), ("data", 10.0, 0)]
+NEIGHBOUR_CONFIGS = [("As designed", DESIGN), ("No band limit", dict(DESIGN, band_limit=False)),
+                     ("FLL held", dict(DESIGN, fll_scale=0.0))]
+
+# Search timeouts against a landing estimate: long noise lead-in, squelch
+# open, REACQ on every search timeout as before or only after SETTLE
+RACE_LEAD = (100, 600)
+RACE_CONFIGS = [("As designed", DESIGN), ("REACQ on every timeout", dict(DESIGN, timeout_reacq="always"))]
 
 
 # ----------------------------------------------------------------------------
@@ -63,8 +77,34 @@ def centred(rng, trial):
     return 0.0, 0.0
 
 
-def make_trials(rate, count, ebn0, offsets, length, seed, lead=(16, 200), level=-25.0):
-    """One burst per channel after a random stretch of noise, equally long."""
+def neighbour(rng, n, rate, kind, level, side):
+    """A neighbour 12.5 kHz away behind the channelizer's filter.
+
+    kind is "data" (random symbols) or "preamble" (alternating symbols, two
+    tones, at 9.6 kbaud one of them 7.7 kHz from the channel's centre).
+    """
+    baud = channel.BAUD[rate]
+    period = channel.SAMPLE_RATE / baud
+    count = int(n / period) + 2 * channel.PULSE_SPAN + 2
+    if kind == "data":
+        symbols = rng.choice([-1.0, 1.0], count)
+    else:
+        symbols = np.where(np.arange(count) % 2 == 0, 1.0, -1.0)
+    base = channel.shape(symbols, baud, 0.0, -channel.PULSE_SPAN * period, n)
+    t = np.arange(n) / channel.SAMPLE_RATE
+    tone = np.exp(1j * (2 * np.pi * side * channel.CHANNEL_SPACING * t + rng.uniform(0, 2 * np.pi)))
+    taps = signal.remez(95, [0, channel.ADJACENT_CUTOFF, channel.ADJACENT_STOP,
+                             channel.SAMPLE_RATE / 2], [1, 0], fs=channel.SAMPLE_RATE)
+    return np.sqrt(channel.dbfs_power(level)) * signal.lfilter(taps, 1.0, base * tone)
+
+
+def make_trials(rate, count, ebn0, offsets, length, seed, lead=(16, 200), level=-25.0,
+                adjacent=None):
+    """One burst per channel after a random stretch of noise, equally long.
+
+    adjacent is (kind, dB above the burst, rate) of a neighbour, above the
+    channel for even trials and below it for odd ones.
+    """
     rng = np.random.default_rng(seed)
     baud = channel.BAUD[rate]
     spb = channel.SAMPLE_RATE / baud
@@ -84,6 +124,11 @@ def make_trials(rate, count, ebn0, offsets, length, seed, lead=(16, 200), level=
     for trial, burst in enumerate(bursts):
         i, q, _ = channel.synthesize(n, [burst], rng, noise)
         inputs[trial] = i + 1j * q
+        if adjacent is not None:
+            kind, above, other = adjacent
+            x = inputs[trial] + neighbour(rng, n, other, kind, level + above, 1 - 2 * (trial % 2))
+            inputs[trial] = (np.clip(np.round(x.real), -2048, 2047)
+                             + 1j * np.clip(np.round(x.imag), -2048, 2047))
     return inputs, sent
 
 
@@ -123,16 +168,19 @@ def score(model, sent, rate):
     return result
 
 
-def measure(rate, count, ebn0, offsets, length, seed, options=None, batch=250):
-    jobs = [(rate, min(batch, count - first), ebn0, offsets, length, seed + first, options)
+def measure(rate, count, ebn0, offsets, length, seed, options=None, batch=250, **trial):
+    jobs = [(rate, min(batch, count - first), ebn0, offsets, length, seed + first, options, trial)
             for first in range(0, count, batch)]
     return merge(POOL.map(measure_batch, jobs))
 
 
 def measure_batch(job):
-    rate, count, ebn0, offsets, length, seed, options = job
-    inputs, sent = make_trials(rate, count, ebn0, offsets, length, seed)
-    return score(run(rate, inputs, options), sent, rate)
+    rate, count, ebn0, offsets, length, seed, options, trial = job
+    inputs, sent = make_trials(rate, count, ebn0, offsets, length, seed, **trial)
+    model = run(rate, inputs, options)
+    result = score(model, sent, rate)
+    result["lost"] = model.lost_estimates
+    return result
 
 
 def merge(results):
@@ -236,6 +284,8 @@ def main():
     parser.add_argument("--ber-frames", type=int, default=200, help="64-byte frames per BER point")
     parser.add_argument("--noise-symbols", type=int, default=25000, help="per noise channel")
     parser.add_argument("--noise-channels", type=int, default=48)
+    parser.add_argument("--neighbour-bursts", type=int, default=100, help="per neighbour case")
+    parser.add_argument("--race-bursts", type=int, default=500)
     parser.add_argument("--write-doc", action="store_true", help="rewrite the model results section")
     args = parser.parse_args()
     start = time.time()
@@ -272,6 +322,30 @@ def main():
                                                 result["bits"], result["acquired"],
                                                 bpsk_ber(ebn0), bpsk_ber(ebn0 - BER_MARGIN_DB),
                                                 time.time() - start), flush=True)
+
+    report["neighbour"] = []
+    for name, options in NEIGHBOUR_CONFIGS:
+        for rate in ((0, 1, 2) if name == "As designed" else (0,)):
+            for kind, above, fixed in NEIGHBOURS:
+                if fixed == rate:
+                    continue
+                other = rate if fixed is None else fixed
+                result = measure(rate, args.neighbour_bursts, 10.0, spread, 4, 500 + rate, options,
+                                 batch=50, adjacent=(kind, above, other))
+                report["neighbour"].append((name, rate, kind, other, above, result))
+                print("neighbour %-14s %s kbaud, %-8s at %s kbaud %+3.0f dB: %5.1f %% of %d, %d "
+                      "without an estimate  [%.0f s]" % (
+                          name, RATE_NAMES[rate], kind, RATE_NAMES[other], above,
+                          percent(result), result["count"], np.isinf(result["land"]).sum(),
+                          time.time() - start), flush=True)
+
+    report["race"] = []
+    for name, options in RACE_CONFIGS:
+        result = measure(0, args.race_bursts, 10.0, spread, 4, 600, options, lead=RACE_LEAD)
+        report["race"].append((name, result))
+        print("race %-24s: %5.1f %% of %d, %d estimates lost to a REACQ  [%.0f s]" % (
+            name, percent(result), result["count"], result["lost"], time.time() - start),
+            flush=True)
 
     starts, estimates, channels = false_starts(args.noise_symbols, args.noise_channels, DESIGN)
     symbols = args.noise_symbols * channels
@@ -363,6 +437,32 @@ def estimate_row(result):
     return row
 
 
+def neighbour_text(rows):
+    found = {(name, rate, kind, other, above): percent(result)
+             for name, rate, kind, other, above, result in rows}
+    design = [found[("As designed", 0, kind, 0, 10.0)] for kind in ("data", "preamble")]
+    before = [found[("No band limit", 0, kind, 0, 10.0)] for kind in ("data", "preamble")]
+    held = found[("FLL held", 0, "data", 0, 10.0)]
+    short = [(RATE_NAMES[rate], kind, RATE_NAMES[other], above, value)
+             for (name, rate, kind, other, above), value in sorted(found.items())
+             if name == "As designed" and value < 100 * ACQ_TARGET]
+    text = ("With a 9.6 kbaud neighbour 10 dB above a 9.6 kbaud burst, the band limit of "
+            "section 4.4.1 raises the share delivered from %.1f to %.1f %% with random data "
+            "and from %.1f to %.1f %% with a preamble. " % (before[0], design[0], before[1],
+                                                              design[1]))
+    if short:
+        cases = ["%s kbaud with %s at %s kbaud %+.0f dB (%.1f %%)" % case for case in short]
+        text += ("The target of %.0f %% is not reached next to such neighbours in %d cases, "
+                 "so the neighbour problem is not yet solved: %s. " % (
+                     100 * ACQ_TARGET, len(short), ", ".join(cases)))
+    text += ("With the FLL held after the estimate, random data 10 dB above gives %.1f %%, "
+             "so part of the loss lies in the FLL, whose upper band-edge lobe (3.6 to 8.4 kHz "
+             "at 9.6 kbaud) takes in the leakage. A preamble neighbour at 9.6 kbaud puts a "
+             "tone at 7.7 kHz, which the band limit cannot separate from the outer preamble "
+             "tone of a burst at a 2.4 kHz offset (7.2 kHz)." % held)
+    return text
+
+
 def section_text(report):
     args = report["args"]
     acq = {(name, rate): result for name, rate, result in report["acq"]}
@@ -389,6 +489,11 @@ def section_text(report):
                              "%d of %d" % (np.isfinite(delay).sum(), len(delay)),
                              "%.1f" % np.median(delay), "%.1f" % np.max(delay)])
 
+    neighbour_rows = [[name, RATE_NAMES[rate], kind, RATE_NAMES[other], "%+.0f" % above,
+                       "%.1f" % percent(result), "%d" % np.isinf(result["land"]).sum()]
+                      for name, rate, kind, other, above, result in report["neighbour"]]
+    race_rows = [[name, str(result["count"]), "%.1f" % percent(result), str(result["lost"])]
+                 for name, result in report["race"]]
     verdict = "meets" if min(design) >= 100 * ACQ_TARGET else "misses"
     parts = [
         SECTION_TITLE, "=" * len(SECTION_TITLE), "",
@@ -399,15 +504,19 @@ def section_text(report):
              "squelch at its reset level (SQ_LEVEL 60), so the squelch is open on the "
              "noise ahead of the burst. Every figure in this section was measured by "
              "``%s``." % MAKE_TARGET), "",
-        wrap("Six configurations are compared. The first is the design as described in "
+        wrap("Eight configurations are compared. The first is the design as described in "
              "sections 3 to 9. The second is the description before the acquisition "
              "was revised: the carrier window of 16 symbols aligned on the wide-band "
              "squelch, six settling symbols, the PLL gain set by the input level and "
-             "sync found waiting for LOCK. The other four each take one measure back "
+             "sync found waiting for LOCK. The next four each take one measure back "
              "from the design: the timing preset of section 4.4.3, the amplitude "
              "normalisation of section 7.1, the release of sync found from LOCK "
              "(section 8.1), and the FLL in acquisition at its former gain with the "
-             "wide pair at 4.8 and 2.4 kbaud."), "",
+             "wide pair at 4.8 and 2.4 kbaud. The last two take the band limit of "
+             "section 4.4.1 away at 9.6 kbaud, and hold SETTLE until the filters "
+             "contain only corrected samples (36 samples at 9.6 kbaud and 37 at the "
+             "other rates, section 4.4.2). The model delivers a REACQ event 8 beats "
+             "after the symbol that raised it, as the event store does."), "",
         "10.1 Acquisition",
         "----------------", "",
         wrap("The share of bursts delivered, in percent, is listed below with 4-byte "
@@ -457,6 +566,27 @@ def section_text(report):
              "the squelch opened on such bursts are listed below."), "",
         table(["Rate", "Noise RSSI dBFS", "Open on noise (%)", "Bursts opened",
                "Median symbol", "Latest symbol"], squelch_rows),
+        "10.4 Adjacent channels",
+        "----------------------", "",
+        wrap("Each burst of this test has a neighbour 12.5 kHz above or below it, in "
+             "turn, behind the channelizer's filter (pass band to 7.5 kHz, stop band "
+             "from 11 kHz). The neighbour sends random data or an endless alternating "
+             "preamble, at the level of the burst or 10 dB above it, at the rate of the "
+             "burst or at 9.6 kbaud. The bursts are those of section 10.1, %d per case. "
+             "The share delivered and the bursts that brought no estimate are listed "
+             "below." % args.neighbour_bursts), "",
+        table(["Configuration", "Rate", "Neighbour", "Its rate", "Level dB", "Delivered (%)",
+               "No estimate"], neighbour_rows),
+        wrap(neighbour_text(report["neighbour"])), "",
+        "10.5 Search timeouts",
+        "--------------------", "",
+        wrap("The bursts of this test follow %d to %d symbols of noise at 9.6 kbaud, so "
+             "searches opened by the squelch time out ahead of the burst, some of them "
+             "while the estimate lands. The design raises REACQ at a search timeout "
+             "only after SETTLE (section 8.3), and is compared with a REACQ on every "
+             "search timeout. A lost estimate is a REACQ that reached the estimator "
+             "in SOLVE or SETTLE." % RACE_LEAD), "",
+        table(["Configuration", "Bursts", "Delivered (%)", "Lost estimates"], race_rows),
     ]
     return "\n".join(parts)
 
