@@ -146,6 +146,7 @@ module tb_dd_pll;
   int     model_count   [N];
   longint model_slip_ref[N];
 
+  int     error_limited = 0;
   bit     exp_bit;
   int     exp_soft;
   bit     exp_lock;
@@ -264,6 +265,7 @@ module tb_dd_pll;
       scaled = (exp_bit ? y_im : -y_im) * recip_value(r);
       scaled = (q <= 4) ? (scaled <<< (4 - q)) : (scaled >>> (q - 4));
       error = clamp(scaled, -32768, 32767);
+      if (error != scaled) error_limited++;
     end
 
     model_integ[ch] =
@@ -675,6 +677,36 @@ module tb_dd_pll;
   endtask
 
   // ==========================================================================
+  // Level steps of 30 dB with a phase step, which the error limit absorbs
+  // ==========================================================================
+  task automatic run_level_step(input int length);
+    real re;
+    real im;
+    for (int ch = 0; ch < N; ch++) new_scenario(ch, 20.0, 0.002);
+    for (int k = 0; k < length; k++) begin
+      for (int ch = 0; ch < N; ch++) begin
+        if (k == length / 2) begin
+          amp[ch]    = (ch % 2 == 0) ? amp[ch] * 32.0 : amp[ch] / 32.0;
+          sigma[ch]  = sigma[ch] * ((ch % 2 == 0) ? 32.0 : 1.0 / 32.0);
+          phase0[ch] = phase0[ch] + ((ch < 2) ? 0.2 : -0.2);
+        end
+        next_symbol(ch, 1'b0, re, im);
+        send(ch, re, im, k == 0, k >= 100, 1'b0);
+        // After a step down, LOCK waits for the slow amplitude average
+        if (ch % 2 == 0 && k >= length / 2 + 64 && !out_lock) begin
+          $error("seed %0d ch %0d symbol %0d: no lock 64 symbols after a level step", seed, ch, k);
+          errors++;
+        end
+      end
+    end
+    $display("level step: scaled error limited on %0d symbols", error_limited);
+    if (error_limited == 0) begin
+      $error("seed %0d: the level step never reached the error limit", seed);
+      errors++;
+    end
+  endtask
+
+  // ==========================================================================
   // Reset in the middle of a symbol, then a clear in the first cycle after
   // ==========================================================================
   task automatic run_reset();
@@ -755,6 +787,7 @@ module tb_dd_pll;
       "snr":    run_snr(snr_db, 1200, 2000);
       "reset":  run_reset();
       "settle": run_settle(1800);
+      "level":  run_level_step(600);
       default: begin
         $error("unknown mode %s", mode);
         errors++;
