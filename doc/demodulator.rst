@@ -162,15 +162,15 @@ input through the gain of the code G, in units of 1/256 dB:
     RSSI = round((771 e + T(k) - L(j) + 1541 (floor(E / 2) + 2) - 19265) / 256),
 
 where e is the position of the leading one of B', k the 4 bits below it
-(zeros below bit 0), T(k) = round(2560 log10(1 + (k + 0.5) / 16)),
-E = floor(G / 8) and j = G mod 8. L = round(5120 log10(M)) for the mantissa M of section 3.3
-that E mod 2 and j select. The outer round() takes a half up. The result is
-saturated to -128 to 127, and B' = 0 reads -128. The term
-1541 (floor(E / 2) + 2) - L is the gain of the AGC in 1/256 dB with the sign
+(zeros below bit 0), T(k) = round(2560 log10(1 + (k + 0.5) / 16)), E =
+floor(G / 8) and j = G mod 8. L = round(5120 log10(M)) for the mantissa M of
+section 3.3 that E mod 2 and j select. The outer round() takes a half up.
+The result is saturated to -128 to 127, and B' = 0 reads -128. The term 1541
+(floor(E / 2) + 2) - L is the gain of the AGC in 1/256 dB with the sign
 reversed. The constant 19265 is round(2560 log10(4 x 2 x 2047^2)), which
 takes the 6 fraction bits of B, the CIC gain of 1/4 in amplitude (1/16 in
-power) and the full scale into account. Full scale (0 dBFS) is the power
-of an input at I = Q = 2047. The error before rounding is within 0.3 dB. The
+power) and the full scale into account. Full scale (0 dBFS) is the power of
+an input at I = Q = 2047. The error before rounding is within 0.3 dB. The
 table L is listed below.
 
 ========  =====  =====  =====  =====  =====  =====  =====  =====

@@ -194,13 +194,12 @@ module mtk_burst_det #(
   // ==========================================================================
   wire [      4:0] gain_exp = code_reg[`MTK_GAIN_EXP];
   wire [      2:0] gain_bin = code_reg[`MTK_GAIN_BIN];
+  wire [      3:0] gain_index = {gain_exp[0], gain_bin};
   reg  [SUM_W-1:0] gain_log;
 
   // round(5120 log10(M)) of the mantissas of the AGC
   always @(*) begin
-    case ({
-      gain_exp[0], gain_bin
-    })
+    case (gain_index)
       4'd0:    gain_log = 18'd16116;
       4'd1:    gain_log = 18'd15992;
       4'd2:    gain_log = 18'd15881;
