@@ -80,6 +80,7 @@ module mtk_freq_est #(
 
   localparam [COUNT_W-1:0] COUNT_MAX = 5'd31;
   localparam [COUNT_W-1:0] EST_COUNT = 5'd24;
+  localparam POWER_FLOOR_SHIFT = 10;
   localparam [STEP_W-1:0] SOLVE_LAST = 5'd2;
   localparam [STEP_W-1:0] SETTLE_LAST_9K6 = `MTK_EST_SETTLE_9K6 - 1;
   localparam [STEP_W-1:0] SETTLE_LAST_4K8 = `MTK_EST_SETTLE_4K8 - 1;
@@ -353,9 +354,12 @@ module mtk_freq_est #(
   // larger and smaller, mag = larger + floor(smaller / 2), then 16 mag above
   // c P (c = 12 at 9.6 kbaud, else 9) for C4 and C16 and above 4 P for T.
   reg [LIMIT_W-1:0] coherence_limit_reg;
+  reg               power_floor_reg;
 
+  // P >= 2^10, so that the residues of a silent channel never pass
   always @(posedge clk) begin
     if (stage[7]) begin
+      power_floor_reg <= |power_reg[POWER_W-1:POWER_FLOOR_SHIFT];
       coherence_limit_reg <= {{(LIMIT_W - POWER_W - 3) {1'b0}}, power_reg, 3'b000} +
           (narrow_reg ? {{(LIMIT_W - POWER_W - 2) {1'b0}}, power_reg, 2'b00} :
                     {{(LIMIT_W - POWER_W) {1'b0}}, power_reg});
@@ -418,7 +422,7 @@ module mtk_freq_est #(
     step_next  = {STEP_W{1'b0}};
     case (state_reg)
       STATE_WAIT: begin
-        if (count_next_reg >= EST_COUNT && coherent_c4_reg && coherent_c16_reg &&
+        if (count_next_reg >= EST_COUNT && power_floor_reg && coherent_c4_reg && coherent_c16_reg &&
             (coherent_reg || !narrow_reg)) begin
           state_next = STATE_SOLVE;
         end

@@ -46,6 +46,7 @@ SUM_W = 24
 POWER_W = 23
 COUNT_MAX = 31
 EST_COUNT = 24
+EST_POWER = 1024
 COHERENCE_NUM = {0: 12, 1: 9, 2: 9}
 COHERENCE_DEN = 16
 LINE_NUM = 4
@@ -279,7 +280,8 @@ class Estimator:
     def coherent(self, rate):
         limit = COHERENCE_NUM[rate] * self.p
         line = rate != 0 or COHERENCE_DEN * mag(self.t) > LINE_NUM * self.p
-        return (self.count >= EST_COUNT and COHERENCE_DEN * mag(self.c4) > limit
+        return (self.count >= EST_COUNT and self.p >= EST_POWER
+                and COHERENCE_DEN * mag(self.c4) > limit
                 and COHERENCE_DEN * mag(self.c16) > limit and line)
 
 
@@ -456,7 +458,10 @@ def events_set(seed, streams):
                 stream.play(rate, full, REACQ)
                 stream.play(rate, [(LIMIT, LIMIT)] * 60, CLR)
                 burst_segment(stream, rng, rate, offset, ppm, None, LEVEL, BOUND_NOISY, CLR,
-                              lead=60)
+                              lead=60, track_after=100)
+                # The frame ends in a REACQ and the input falls silent, so the
+                # sums decay to their residues
+                stream.play(rate, [(0, 0)] * 200, REACQ)
             else:
                 # Rate change with the clear
                 rate = (rate + 1) % 3
