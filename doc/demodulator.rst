@@ -754,8 +754,8 @@ corrections of the two samples before it, and the SIDX and GEN of the tag.
 For a sample with ``s_est_busy`` ERR0 is zero, and for a sample with
 ``s_est_valid`` it is the carrier estimate saturated to 18 bits (section
 4.4.5).
-The write is issued 9 clocks after ``s_valid``, or one clock later when the
-derotator reads the same row in that clock. After a clear or a REACQ the
+The write enable of the history RAM is raised 10 clocks after ``s_valid``,
+or one clock later when the derotator reads the same row in that clock. After a clear or a REACQ the
 earlier corrections read as zero.
 
 6.2 Timing error
