@@ -432,7 +432,7 @@ IDLE     Estimate given and settled, or TRACK seen         0
 In WAIT every sample updates the sums and increments a count that saturates
 at 31. After the update the sums are coherent when all of
 
-    count >= 24 (``EST_COUNT``),   P >= 1024 (``EST_POWER``),
+    count >= 24 (``EST_COUNT``),   P >= 256 (``EST_POWER``),
     16 mag(C4) > c P,   16 mag(C16) > c P   (``EST_COHERENCE``),
 
 and at 9.6 kbaud also 16 mag(T) > 4 P (``EST_LINE``), hold, with c = 9 at
@@ -441,7 +441,7 @@ abs Im z) + floor(min(abs Re z, abs Im z) / 2), which reads up to 11.8 %
 high. The band-limited noise of 9.6 kbaud passes c = 9 about once in 1000
 samples, and the preamble there reads 0.7 or more at 10 dB Eb/N0. The test on
 T rejects a single tone, such as the 7.7 kHz tone of a neighbour's preamble,
-whose power has no line at the symbol rate. The floor on P lies about 21 dB
+whose power has no line at the symbol rate. The floor on P lies about 27 dB
 below the level at which the AGC holds noise (P near 2^17). It keeps a
 channel whose input has fallen silent, as after a noise-free burst, from
 passing on the residues that floor() leaves in the sums (components of up to
@@ -1267,7 +1267,7 @@ Parameter           Value            Meaning
 ``EST_LEAK``        2^-4             Carrier estimator sum coefficient, per
                                      4-sps sample
 ``EST_COUNT``       24               Samples in WAIT before an estimate
-``EST_POWER``       1024             Smallest P of an estimate
+``EST_POWER``       256              Smallest P of an estimate
 ``EST_COHERENCE``   9/16, 12/16      Smallest abs(C4) and abs(C16) over P,
                                      4.8 and 2.4 kbaud, and 9.6 kbaud
 ``EST_LINE``        4/16             Smallest abs(T) over P at 9.6 kbaud,

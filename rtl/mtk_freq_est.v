@@ -80,7 +80,7 @@ module mtk_freq_est #(
 
   localparam [COUNT_W-1:0] COUNT_MAX = 5'd31;
   localparam [COUNT_W-1:0] EST_COUNT = 5'd24;
-  localparam POWER_FLOOR_SHIFT = 10;
+  localparam POWER_FLOOR_SHIFT = 8;
   localparam [STEP_W-1:0] SOLVE_LAST = 5'd2;
   localparam [STEP_W-1:0] SETTLE_LAST_9K6 = `MTK_EST_SETTLE_9K6 - 1;
   localparam [STEP_W-1:0] SETTLE_LAST_4K8 = `MTK_EST_SETTLE_4K8 - 1;
@@ -356,7 +356,7 @@ module mtk_freq_est #(
   reg [LIMIT_W-1:0] coherence_limit_reg;
   reg               power_floor_reg;
 
-  // P >= 2^10, so that the residues of a silent channel never pass
+  // P >= 2^8, so that the residues of a silent channel never pass
   always @(posedge clk) begin
     if (stage[7]) begin
       power_floor_reg <= |power_reg[POWER_W-1:POWER_FLOOR_SHIFT];
