@@ -29,7 +29,7 @@ module mtk_fll_timing_checker (
 
   localparam LATENCY = 16;
   localparam WRITE_BACK = 14;
-  localparam HIST_FIRST = 9;
+  localparam HIST_FIRST = 10;
 
   // At most one sample in any 16 cycles
   a_slot_spacing :
@@ -84,7 +84,7 @@ module mtk_fll_timing_checker (
   // The FLL writes zero corrections while the estimator is busy
   a_busy_zero_correction :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_valid && s_est_busy |-> ##(HIST_FIRST + 1) hist_data[`MTK_FLLH_ERR0] == '0)
+      s_valid && s_est_busy |-> ##HIST_FIRST hist_data[`MTK_FLLH_ERR0] == '0)
   else $error("mtk_fll_timing: correction while the estimator is busy at %0t", $time);
 
   // Side band: SETTLE of the sample with a zero symbol, and the burst
