@@ -21,9 +21,9 @@ ELAB_CMD        = gatesyn lint --top $(TOP) --rules chip --no-latches \
 SYNTH_CMD       = gatesyn tools/synth.tcl
 
 # ----------------------------------------------------------------------------
-# Layout at a reduced channel count
+# Layout, whole top level at PNR_CHANNELS
 # ----------------------------------------------------------------------------
-PNR_CHANNELS   ?= 16
+PNR_CHANNELS   ?= 128
 PNR_CORES      ?= 4
 PNR_BUILD      := $(abspath $(BUILD)/pnr)
 PNR_FLOW_DIR   := $(PNR_BUILD)/flow
