@@ -35,7 +35,7 @@ PNR_SYNTH_CMD   = cd $(PNR_BUILD)/src && gatesyn $(abspath tools/pnr_synth.tcl) 
                   $(PNR_BUILD)/synth $(PNR_CHANNELS) $(PNR_CORES)
 PNR_LAYOUT_CMD  = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                   DESIGN_CONFIG=$(abspath pnr/config.mk) WORK_HOME=$(PNR_FLOW_DIR) \
-                  NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$(shell command -v laypnr) \
+                  NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$(or $(shell command -v laypnr),laypnr-not-found) \
                   SYNTH_NETLIST_FILES=$(PNR_NETLIST) $(PNR_LOGS)/6_report.log
 PNR_EQUIV_CMD   = tools/pnr_equiv.sh $(PNR_BUILD) $(PNR_CHANNELS) $(PNR_CORES) \
                   $(PNR_RESULTS)/6_final.v
