@@ -175,7 +175,7 @@ module mtk_timing_loop #(
   ) - $signed(
       {3'b000, mult1_p[HALF_W-1:0]}
   );
-  // The average keeps P / 256, and Y fits one bit less than its sum
+  // The average keeps P / 256
   /* verilator lint_off UNUSEDSIGNAL */
   wire [HALF_W+1:0] total_low = {2'b00, square_a_reg[HALF_W-1:0]} + {2'b00, mult0_p[HALF_W-1:0]} +
       {2'b00, square_b_reg[HALF_W-1:0]} + {2'b00, mult1_p[HALF_W-1:0]};
@@ -196,6 +196,7 @@ module mtk_timing_loop #(
   wire [HIGH_SUM_W-1:0] total_high = {2'b00, square_a_reg[PROD_W-1:HALF_W]} +
       {2'b00, square_aq_high_reg} + {2'b00, square_b_reg[PROD_W-1:HALF_W]} +
       {2'b00, square_bq_high_reg} + {{(HIGH_SUM_W - 2) {1'b0}}, total_carry_reg};
+  // Y needs one bit less than the sum of its halves
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [HIGH_SUM_W-1:0] cross_high = $signed(
       {{2{cross_high0_reg[HIGH_W-1]}}, cross_high0_reg}
