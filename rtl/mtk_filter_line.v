@@ -193,8 +193,8 @@ module mtk_filter_line #(
       for (c = 0; c < 2; c = c + 1) begin : g_component
         localparam SUM_W = 17;
         localparam SHIFTED_W = SUM_W - 6;
-        localparam [SHIFTED_W-1:0] HIGH = 11'sd511;
-        localparam [SHIFTED_W-1:0] LOW = -11'sd511;
+        localparam signed [SHIFTED_W-1:0] HIGH = 11'sd511;
+        localparam signed [SHIFTED_W-1:0] LOW = -11'sd511;
 
         wire [PRE_W-1:0] tap[0:BAND_TAPS-1];
 
@@ -234,11 +234,7 @@ module mtk_filter_line #(
         wire [SUM_W-1:0] band_sum = (inner << 4) + (inner << 2) + (centre << 5) - (centre << 1) +
             (third << 2) - (second << 2) - (outer << 1) - outer + 17'd32;
         wire signed [SHIFTED_W-1:0] shifted = band_sum[SUM_W-1:6];
-        wire [SHIFTED_W-1:0] limited = (shifted > $signed(
-            HIGH
-        )) ? HIGH : (shifted < $signed(
-            LOW
-        )) ? LOW : shifted;
+        wire [SHIFTED_W-1:0] limited = (shifted > HIGH) ? HIGH : (shifted < LOW) ? LOW : shifted;
         /* verilator lint_on UNUSEDSIGNAL */
 
         assign band_out[b][c*LINE_W+:LINE_W] = narrow_band_reg ? limited[LINE_W-1:0] :
