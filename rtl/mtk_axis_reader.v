@@ -305,8 +305,11 @@ module mtk_axis_reader #(
   // reset that arrives during traffic.
   assign m_axis_tvalid = (fifo_count_reg != {FIFO_CNT_W{1'b0}}) && rst_n;
   assign m_axis_tdata  = fifo_data_reg[fifo_head_reg];
-  assign m_axis_tkeep  = fifo_keep_reg[fifo_head_reg];
-  assign m_axis_tlast  = fifo_last_reg[fifo_head_reg];
+
+  // The FIFO entries are not reset, so TKEEP and TLAST are gated with TVALID
+  // to leave reset with every control output known.
+  assign m_axis_tkeep  = m_axis_tvalid ? fifo_keep_reg[fifo_head_reg] : {KEEP_W{1'b0}};
+  assign m_axis_tlast  = m_axis_tvalid && fifo_last_reg[fifo_head_reg];
 
   // ==========================================================================
   // Page release after the last word
