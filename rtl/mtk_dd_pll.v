@@ -231,13 +231,13 @@ module mtk_dd_pll #(
   // ==========================================================================
   // Stages 3 to 7: rotation by the loop phase
   // ==========================================================================
-  reg signed  [MULT_W-1:0] mult_a_x;
-  reg signed  [MULT_W-1:0] mult_a_y;
-  reg signed  [MULT_W-1:0] mult_b_x;
-  reg signed  [MULT_W-1:0] mult_b_y;
+  reg signed [MULT_W-1:0] mult_a_x;
+  reg signed [MULT_W-1:0] mult_a_y;
+  reg signed [MULT_W-1:0] mult_b_x;
+  reg signed [MULT_W-1:0] mult_b_y;
 
-  wire signed [ SYM_W-1:0] x_re = in_i_reg;
-  wire signed [ SYM_W-1:0] x_im = in_q_reg;
+  wire signed [SYM_W-1:0] x_re = in_i_reg;
+  wire signed [SYM_W-1:0] x_im = in_q_reg;
   wire signed [MULT_W-1:0] x_re_wide = {x_re[SYM_W-1], x_re};
   wire signed [MULT_W-1:0] x_im_wide = {x_im[SYM_W-1], x_im};
   wire signed [MULT_W-1:0] cosine_wide = {{(MULT_W - TRIG_W) {cosine_reg[TRIG_W-1]}}, cosine_reg};
@@ -588,9 +588,7 @@ module mtk_dd_pll #(
   // Stages 13 and 14: loop update
   // ==========================================================================
   // Proportional and integral terms in 2^-24 turn units
-  wire signed [PHASE_W-1:0] error_wide = {
-    {(PHASE_W - ERROR_W) {error_reg[ERROR_W-1]}}, error_reg
-  };
+  wire signed [PHASE_W-1:0] error_wide = {{(PHASE_W - ERROR_W) {error_reg[ERROR_W-1]}}, error_reg};
   wire first_step = (count_reg < FIRST_STEPS);
   wire signed [PHASE_W-1:0] prop_term = first_step ? (error_wide <<< KP_SHIFT_FIRST) :
                                         track ? (error_wide <<< KP_SHIFT_TRACK) :

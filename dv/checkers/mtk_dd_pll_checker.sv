@@ -88,8 +88,10 @@ module mtk_dd_pll_checker (
   endproperty
   a_row_write :
   assert property (p_row_write)
-  else $error("mtk_dd_pll: row written other than %0d cycles after its read at %0t", WRITE_DELAY,
-              $time);
+  else
+    $error(
+        "mtk_dd_pll: row written other than %0d cycles after its read at %0t", WRITE_DELAY, $time
+    );
 
   // A settling symbol leaves as the reset state decides it
   property p_settle_outputs;
@@ -112,19 +114,19 @@ module mtk_dd_pll_checker (
 endmodule
 
 bind mtk_dd_pll mtk_dd_pll_checker u_dd_pll_checker (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .s_valid(s_valid),
-    .s_tag  (s_tag),
-    .s_side (s_side),
-    .m_valid(m_valid),
-    .m_tag  (m_tag),
-    .m_side (m_side),
-    .m_bit  (m_bit),
-    .m_soft (m_soft),
-    .m_lock (m_lock),
-    .m_slip (m_slip),
-    .m_snr  (m_snr),
-    .m_freq (m_freq),
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .s_valid  (s_valid),
+    .s_tag    (s_tag),
+    .s_side   (s_side),
+    .m_valid  (m_valid),
+    .m_tag    (m_tag),
+    .m_side   (m_side),
+    .m_bit    (m_bit),
+    .m_soft   (m_soft),
+    .m_lock   (m_lock),
+    .m_slip   (m_slip),
+    .m_snr    (m_snr),
+    .m_freq   (m_freq),
     .row_wr_en(row_wr_en)
 );

@@ -118,33 +118,33 @@ module tb_dd_pll;
 
   // Amplitudes are drawn uniform between amp_min and amp_max, or
   // log-uniform with +amp_log
-  real amp_min = 2048.0;
-  real amp_max = 4096.0;
-  bit  amp_log = 1'b0;
+  real         amp_min = 2048.0;
+  real         amp_max = 4096.0;
+  bit          amp_log = 1'b0;
 
   task automatic new_scenario(input int ch, input real snr_db, input real freq_max);
     amp[ch]       = amp_log ? amp_min * ((amp_max / amp_min) ** uniform()) :
                               amp_min + (amp_max - amp_min) * uniform();
-    phase0[ch]    = uniform();
-    freq[ch]      = freq_max * (2.0 * uniform() - 1.0);
-    sigma[ch]     = amp[ch] / $sqrt(2.0 * (10.0 ** (snr_db / 10.0)));
-    rate[ch]      = ch % 3;
+    phase0[ch] = uniform();
+    freq[ch] = freq_max * (2.0 * uniform() - 1.0);
+    sigma[ch] = amp[ch] / $sqrt(2.0 * (10.0 ** (snr_db / 10.0)));
+    rate[ch] = ch % 3;
     side_freq[ch] = int'($urandom % 8192) - 4096;
-    symbol[ch]    = 0;
+    symbol[ch] = 0;
   endtask
 
   // ==========================================================================
   // Reference model, bit-exact, from the demodulator specification
   // ==========================================================================
-  longint model_phase   [N];
-  longint model_integ   [N];
-  longint model_amp     [N];
-  longint model_mag     [N];
-  longint model_metric  [N];
-  bit     model_lock    [N];
-  longint model_evm     [N];
-  int     model_count   [N];
-  longint model_slip_ref[N];
+  longint model_phase       [N];
+  longint model_integ       [N];
+  longint model_amp         [N];
+  longint model_mag         [N];
+  longint model_metric      [N];
+  bit     model_lock        [N];
+  longint model_evm         [N];
+  int     model_count       [N];
+  longint model_slip_ref    [N];
 
   int     error_limited = 0;
   bit     exp_bit;
@@ -328,24 +328,24 @@ module tb_dd_pll;
   task automatic send(input int ch, input real re, input real im, input bit clr, input bit track,
                       input bit reacq, input bit settle = 1'b0);
     @(negedge clk);
-    s_valid                 = 1'b1;
-    s_tag                   = '0;
-    s_tag[`MTK_TAG_CH]      = ch[`MTK_CH_W-1:0];
-    s_tag[`MTK_TAG_IDX]     = idx[ch];
-    s_tag[`MTK_TAG_GEN]     = gen[ch];
-    s_tag[`MTK_TAG_RATE]    = rate[ch][1:0];
-    s_tag[`MTK_TAG_DPHASE]  = 2'd0;
-    s_tag[`MTK_TAG_CLR]     = clr;
-    s_tag[`MTK_TAG_TRACK]   = track;
-    s_tag[`MTK_TAG_REACQ]   = reacq;
-    s_tag[`MTK_TAG_DSTROBE] = 1'b1;
-    s_side                  = '0;
-    s_side[`MTK_SIDE_FREQ]  = side_freq[ch][`MTK_FREQ_W-1:0];
-    s_side[`MTK_SIDE_RSSI]  = 8'(ch);
+    s_valid                  = 1'b1;
+    s_tag                    = '0;
+    s_tag[`MTK_TAG_CH]       = ch[`MTK_CH_W-1:0];
+    s_tag[`MTK_TAG_IDX]      = idx[ch];
+    s_tag[`MTK_TAG_GEN]      = gen[ch];
+    s_tag[`MTK_TAG_RATE]     = rate[ch][1:0];
+    s_tag[`MTK_TAG_DPHASE]   = 2'd0;
+    s_tag[`MTK_TAG_CLR]      = clr;
+    s_tag[`MTK_TAG_TRACK]    = track;
+    s_tag[`MTK_TAG_REACQ]    = reacq;
+    s_tag[`MTK_TAG_DSTROBE]  = 1'b1;
+    s_side                   = '0;
+    s_side[`MTK_SIDE_FREQ]   = side_freq[ch][`MTK_FREQ_W-1:0];
+    s_side[`MTK_SIDE_RSSI]   = 8'(ch);
     s_side[`MTK_SIDE_SETTLE] = settle;
-    s_i                     = quantize(re);
-    s_q                     = quantize(im);
-    idx[ch]                 = idx[ch] + 1;
+    s_i                      = quantize(re);
+    s_q                      = quantize(im);
+    idx[ch]                  = idx[ch] + 1;
     symbols_sent++;
     @(negedge clk);
     s_valid  = 1'b0;
@@ -630,11 +630,11 @@ module tb_dd_pll;
   task automatic run_settle(input int length);
     real re;
     real im;
-    bit  settle;
-    bit  track;
-    int  settled = 0;
-    int  relocked = 0;
-    int  since [N];
+    bit settle;
+    bit track;
+    int settled = 0;
+    int relocked = 0;
+    int since[N];
     for (int ch = 0; ch < N; ch++) begin
       new_scenario(ch, 10.0, 0.004);
       since[ch] = -1;
@@ -655,8 +655,9 @@ module tb_dd_pll;
           settled++;
           since[ch] = 0;
           if (out_bit !== 1'b0 || out_soft != 0 || out_lock !== 1'b0 || out_slip !== 1'b0) begin
-            $error("seed %0d ch %0d symbol %0d: settling symbol left bit %0d soft %0d lock %0d slip %0d",
-                   seed, ch, k, out_bit, out_soft, out_lock, out_slip);
+            $error(
+                "seed %0d ch %0d symbol %0d: settling symbol left bit %0d soft %0d lock %0d slip %0d",
+                seed, ch, k, out_bit, out_soft, out_lock, out_slip);
             errors++;
           end
         end else if (since[ch] >= 0) begin

@@ -747,7 +747,7 @@ module tb_frame_sync;
     for (int k = 0; k < 5; k++) begin
       sym_t s = idle_symbol(1'b0, 1'b0);
       s.settle = 1'b1;
-      s.busy = 1;
+      s.busy   = 1;
       stream[0].push_back(s);
     end
     for (int k = 0; k < 127; k++) begin
@@ -768,7 +768,7 @@ module tb_frame_sync;
     for (int k = 0; k < 5; k++) begin
       sym_t s = idle_symbol(1'b0, 1'b1);
       s.settle = 1'b1;
-      s.busy = 1;
+      s.busy   = 1;
       stream[1].push_back(s);
     end
     for (int k = 0; k < 60; k++) begin
@@ -791,7 +791,7 @@ module tb_frame_sync;
     for (int k = 0; k < 7; k++) begin
       sym_t s = idle_symbol(k % 3 == 0, 1'b1);
       s.settle = (k >= 2);
-      s.busy = 1;
+      s.busy   = 1;
       stream[2].push_back(s);
     end
     add_frame(2, payload, 1'b0, 1'b0, 2, 0, 0, sync_at);
@@ -802,7 +802,7 @@ module tb_frame_sync;
     add_idle(3, 2, 1'b0);
     for (int k = 0; k < 50; k++) begin
       sym_t s = idle_symbol(k % 3 == 0, 1'b1);
-      s.busy = 1;
+      s.busy   = 1;
       s.settle = (k == 20);
       stream[3].push_back(s);
     end
@@ -835,7 +835,7 @@ module tb_frame_sync;
       for (int k = 0; k < ch + 5; k++) begin
         sym_t s = idle_symbol(k % 3 == 0, 1'b1);
         s.settle = (k >= ch);
-        s.busy = 1;
+        s.busy   = 1;
         stream[ch].push_back(s);
       end
       add_frame(ch, payload, ch % 2 == 1, 1'b0, 3, 0, 0, sync_at);
