@@ -47,9 +47,16 @@ carries CLR or REACQ, so that clears and reacquires reach the PLL and the
 synchronizer; without a strobe its symbol is zero. The frame synchronizer writes its events
 and frame records at most 16 clocks after its input.
 
-The carrier estimator (``mtk_freq_est``) sits beside the filter array on
-the decimator output, with the same latency of 18 clocks, and hands its
-estimate to the FLL and timing unit with the filter outputs of the same tag.
+The carrier estimator (``mtk_freq_est``) and the burst detector
+(``mtk_burst_det``, part of the AGC and burst detector unit) sit beside the
+filter array on the decimator output, with the same latency of 18 clocks.
+The estimator takes its band-limited samples from the filter array's line
+row (``s_lag0`` with ``s_lag_valid`` two clocks after ``s_valid``, and
+``s_lag1``, ``s_lag4`` and ``s_lag16`` a clock later) and keeps no sample
+history of its own. The burst detector takes ``s_lag0``. Both hand their results
+to the FLL and timing unit with the filter outputs of the same tag. The FLL
+and timing unit writes the burst detector's RSSI and SQ into the side band
+that it hands on.
 
 2 Stream contract between units
 ===============================
@@ -61,10 +68,10 @@ Port              Width   Meaning
 ================  ======  ===============================================
 ``s_valid``       1       One-cycle strobe, a sample for this unit
 ``s_tag``         86      Slot tag of the sample
-``s_side``        26      Side band (absent on the AGC's input)
+``s_side``        27      Side band (absent on the AGC's input)
 ``m_valid``       1       One-cycle strobe, the unit's result
 ``m_tag``         86      Tag handed on unchanged
-``m_side``        26      Side band handed on, with this unit's fields
+``m_side``        27      Side band handed on, with this unit's fields
 ================  ======  ===============================================
 
 ``s_valid`` is high for one cycle and at most once in any 16 consecutive
@@ -73,12 +80,18 @@ cycles. A unit never stalls. The side band is listed below.
 ==========  ========  =========================================================
 Field       Bits      Written by, meaning
 ==========  ========  =========================================================
-RSSI        [7:0]     AGC, channel power in dBFS, signed, 1 dB units
-SQ          [8]       AGC, squelch open
+RSSI        [7:0]     Up to the filter array, the AGC's gain code G of the
+                      beat (the decimator hands on that of the last beat).
+                      After the FLL and timing unit, the burst detector's
+                      RSSI in dBFS, signed, 1 dB units
+SQ          [8]       Zero up to the filter array. After the FLL and timing
+                      unit, the burst detector's squelch state
 CLIP        [9]       AGC, this sample or, after the decimator, any beat of
                       the 4-sps sample reached full scale
 FREQ        [25:10]   Derotator, carrier frequency word, the header's FREQ
                       units
+SETTLE      [26]      FLL and timing unit, the symbol was formed while the
+                      carrier estimate settled and is forced to zero
 ==========  ========  =========================================================
 
 3 Slot tag
@@ -150,7 +163,8 @@ entry       ``mtk_ctx_engine``            IDX, SIDX, DPHASE, tracking
 event       ``mtk_ctx_engine``            Pending event and 4-bit target,
                                           in flip-flops (section 11.5)
 agc         ``mtk_agc``                   Gain, power, impulse reference,
-                                          squelch, blanking count
+                                          blanking count
+burst       ``mtk_burst_det``             In-band power average, squelch
 nco         ``mtk_derotator``             Carrier phase, frequency word,
                                           FLL hold count
 decim       ``mtk_decimator``             CIC integrators and combs, clip
@@ -175,22 +189,25 @@ Bank                        Bits          Storage at 128 channels
 ==========================  ============  ==================================
 entry (context engine)      51            SRAM macro
 event targets               4             Flip-flops (512 bits)
-agc                         62            SRAM macro
+agc                         61            SRAM macro
 nco                         40            SRAM macro
 decim                       129           SRAM macros
 line                        640           Five 256 x 64 macros (two rows)
 timing                      205           SRAM macros
 fll history                 74            Two-port SRAM macros
-freq_est                    416           SRAM macros
-pll                         160           SRAM macros
+burst                       26            SRAM macro
+freq_est                    227           SRAM macros
+pll                         180           SRAM macros
 sync                        96            SRAM macros
-Total of the context        1,876
+Total of the context        1,732
 registers (``mtk_regs``)    111           Four 256 x 32 two-port macros
 ==========================  ============  ==================================
 
 The context total is above the requirement's figure of about 1.2 kbit per
-channel. The carrier estimator's row (416 bits) and the wider timing and PLL
-rows account for the difference.
+channel. The line row (640 bits), which the filters and the carrier
+estimator share, and the timing and PLL rows account for the difference.
+The widths of the agc, burst, freq_est, pll and sync rows are those of the
+algorithm document, section 9.1.
 
 5 Channel events
 ================
@@ -600,6 +617,14 @@ strobed in the op cycle                     the field 0, the counter reads 1
 Overrun on every beat of a long burst,      At most 15 strobes per slot, no
 channels 0 to 127 in turn                   pending count above 240, every
                                             count exact
+CFG write of RATE 3 under strobe 0 to a     Completes with ``s_apb_pslverr``,
+disabled channel (0x00813C07 to channel     no row write and no
+5's CFG at 0x10A0)                          ``cfg_wr_valid``. CFG and STATUS
+                                            are unchanged and the channel's
+                                            beats are still discarded
+Status strobes at phases 8 and 9 of one     Both are held, written at
+slot                                        phase 15 and phase 7 of the next
+                                            slot
 Reset in the cycle after an APB write op    The write and its ``cfg_wr_valid``
 of CFG, before completion                   are undone, the row reads its reset
                                             value, the transfer completes at
@@ -630,14 +655,6 @@ Event target distance                -7 to +3 of -8 to +7
 =====================================
 
 11.1 Slot phases
-CFG write of RATE 3 under strobe 0 to a     Completes with ``s_apb_pslverr``,
-disabled channel (0x00813C07 to channel     no row write and no
-5's CFG at 0x10A0)                          ``cfg_wr_valid``. CFG and STATUS
-                                            are unchanged and the channel's
-                                            beats are still discarded
-Status strobes at phases 8 and 9 of one     Both are held, written at
-slot                                        phase 15 and phase 7 of the next
-                                            slot
 ----------------
 
 The context engine counts the slot phase from 0 to 15, starting with the
