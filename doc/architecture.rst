@@ -195,7 +195,7 @@ decim                       129           SRAM macros
 line                        640           Five 256 x 64 macros (two rows)
 timing                      205           SRAM macros
 fll history                 74            Two-port SRAM macros
-burst                       26            SRAM macro
+burst                       26            Flip-flops (3,328 bits)
 freq_est                    227           SRAM macros
 pll                         180           SRAM macros
 sync                        96            SRAM macros
