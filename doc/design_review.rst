@@ -234,3 +234,83 @@ faults found are listed below.
      - The store is renamed OVR_DEFER. The other sections are corrected
        with the context engine.
      - None, editorial
+
+4 Acquisition review
+====================
+
+The redesigned acquisition path (in-band burst detector, sliding carrier and
+timing estimate, level-independent PLL, sync found without LOCK) was
+reviewed in the same way before its RTL, with the requirements and the
+changed sections of the algorithm and architecture documents in hand. Some
+cases were run in the floating-point model. The claims that held were the
+back-to-back bursts with opposite offsets and a gap of two symbols, the
+estimate at 2.4 kHz and 100 ppm at 2.4 kbaud, the false-start rate, the word
+lengths of the new sums and rows, the FLL history timing and the multiplier
+count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 22
+     - At 9.6 kbaud the decimator passes the whole 38.4 kS/s band, so a
+       neighbour 10 dB stronger at 12.5 kHz holds the squelch open and
+       keeps the estimator from ever landing (0 of 100 bursts in the
+       model).
+     - high
+     - A nine-tap band limit on the samples that the estimator and the
+       burst detector take at 9.6 kbaud. The model then delivers 41 % with
+       a data neighbour 10 dB stronger, still short of the target (known
+       issue).
+     - ``filter_array`` unit tests, ``burst_det/exact_model``,
+       ``top/adjacent``, ``top/adjacent_strong`` (known issue),
+       ``make demod-model`` (adjacent channels)
+   * - 23
+     - The RSSI constant read 6 dB low against 0 dBFS at I = Q = 2047.
+     - medium
+     - The constant is round(2560 log10(4 x 2 x 2047^2)) and full scale is
+       defined in the burst detector's section.
+     - ``burst_det/rssi_two_levels``, ``burst_det/rssi_levels``
+   * - 24
+     - SETTLE of 20 samples ended before the filters held only corrected
+       samples.
+     - medium
+     - SETTLE lasts until the first symbol strobe whose four filter outputs
+       have a corrected centre tap (21 samples at 9.6 kbaud, 22 below).
+       Holding until every tap is corrected also delivers every burst in
+       the model but costs four symbols of lock time.
+     - ``fll_timing`` unit tests, ``make demod-model`` (settle lengths)
+   * - 25
+     - The estimator's row could not hold the four CORDIC states between
+       the SOLVE samples.
+     - medium
+     - The CORDIC x is stored in 17 bits, because it never turns negative,
+       and the states use the sum, power and count fields. The row stays
+       227 bits.
+     - ``freq_est`` unit tests and the checker's ``a_cordic_x_positive``
+   * - 26
+     - The row widths of the timing bank and the context totals differed
+       between the two documents.
+     - low
+     - Both documents give the widths of the elaborated design.
+     - None, editorial
+   * - 27
+     - A search timeout strobed just before or after an estimate sends a
+       REACQ that lands in SOLVE or SETTLE, zeroes the fresh frequency word
+       and restarts the estimator.
+     - high
+     - A search timeout raises REACQ only when SETTLE fell in that search,
+       and a REACQ or clear in SOLVE gives no estimate and no timing
+       preset.
+     - ``frame_sync/timeout_race``, ``frame_sync/settle_search``,
+       ``freq_est/reacquire_race``, ``make demod-model`` (search timeouts)
+   * - 28
+     - The estimator's port table gave the old tag width.
+     - low
+     - Corrected to 86 bits.
+     - None, editorial
