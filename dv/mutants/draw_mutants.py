@@ -30,7 +30,9 @@ UNITS = [
                       "mtk_crc16.v"],                                "frame_sync"),
     ("frame_out",    ["mtk_frame_out.v", "mtk_axis_reader.v",
                       "mtk_frame_queue.v"],                          "frame_out"),
-    ("regs",         ["mtk_regs.v", "mtk_regs_channel.v"],           "regs"),
+    ("freq_est",     ["mtk_freq_est.v", "mtk_freq_cordic.v"],        "freq_est"),
+    ("burst_det",    ["mtk_burst_det.v"],                            "burst_det"),
+    ("regs",         ["mtk_regs.v", "mtk_regs_store.v"],             "regs"),
 ]
 
 # Fixed operator list: name, pattern, replacement
