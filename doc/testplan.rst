@@ -271,6 +271,11 @@ slip_180              Carrier phase step of 180 degrees in the payload,
 slip_ramp             Carrier phase turned by two cycles over 48 symbols in
                       the payload, a cycle slip, frame aborted, next frame
                       acquired
+slip_step             Carrier phase steps of 120 and 135 degrees either way
+                      in the payload, four channels at each rate, 15 dB
+                      Eb/N0. No slip is counted in ``ABT_CNT.SLIP``, the
+                      frame is delivered with ``CRC_ERR`` and the burst 60
+                      symbols later is delivered
 header_level          Header fields within their bounds for frames of 0 and
                       64 bytes at -50 and -10 dBFS, at every rate
 header_offset_0 to 2  Same at the four corners of 2.4 kHz and 100 ppm and

@@ -22,6 +22,8 @@ ACQ_LENGTH = 4
 ACQ_EBN0_DB = 10.0
 SQUELCH_LEVEL = 40               # CFG.SQ_LEVEL of the squelch scenarios
 SQUELCH_MARGIN_DB = 3.0          # noise below the opening level
+STEP_DEGREES = (120.0, -120.0, 135.0, -135.0)
+STEP_EBN0_DB = 15.0
 
 
 # ----------------------------------------------------------------------------
@@ -174,6 +176,38 @@ def phase_step(kit, degrees, span, abort):
     return build
 
 
+def step_not_slip(kit):
+    """Steps of 120 and 135 degrees either way from the middle of the payload,
+    one per channel at each rate, at 15 dB Eb/N0, and a clean burst 60
+    symbols later.
+
+    The loop follows a step by a quarter turn at most, so it settles half a
+    turn from the carrier and the rest of the frame is inverted. The frame is
+    delivered with CRC_ERR and nothing is counted as a slip, which
+    check_slip.py reads from ABT_CNT.
+    """
+    def build(rng, args):
+        plans = {}
+        length = 16
+        middle = airframe.SYNC_END_SYMBOL + 1 + 8 + 4 * length
+        for rate in range(3):
+            for index, degrees in enumerate(STEP_DEGREES):
+                level = -25.0
+                plan = kit.Plan(rate=rate, noise=kit.ebn0_noise(level, rate, STEP_EBN0_DB))
+                stepped = kit.Frame(kit.random_payload(rng, length), rate=rate, gap=20,
+                                    level=level)
+                stepped.phase_steps.append((middle, np.radians(degrees), 0))
+                assert inverted_crc(stepped.payload, middle) != 0
+                plan.frames.append(stepped)
+                plan.frames.append(kit.Frame(kit.random_payload(rng, length), rate=rate,
+                                             gap=60, level=level))
+                plans[len(STEP_DEGREES) * rate + index] = plan
+        counters = [("ABT_CNT", ch, 0) for ch in plans]
+        counters += [("CRC_CNT", ch, 1) for ch in plans]
+        return dict(plans=plans, criterion="deliver", counters=counters)
+    return build
+
+
 # ----------------------------------------------------------------------------
 # Registration
 # ----------------------------------------------------------------------------
@@ -184,6 +218,7 @@ def scenarios(kit):
         "adjacent_strong": adjacent_strong(kit),
         "slip_180": phase_step(kit, 180.0, 0, False),
         "slip_ramp": phase_step(kit, 720.0, 48, True),
+        "slip_step": step_not_slip(kit),
     }
     for rate in range(3):
         table["acq_rate_%d" % rate] = acq_rate(kit, rate)
