@@ -67,8 +67,11 @@ elab:
 # ----------------------------------------------------------------------------
 # Mutants: one-line faults on copies of the RTL
 # ----------------------------------------------------------------------------
+# Each mutant runs its unit's tests two at a time, so half as many mutants
+MUTANT_JOBS    ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
+
 mutants:
-	$(MUTANT_RUN) --jobs $(JOBS)
+	$(MUTANT_RUN) --jobs $(MUTANT_JOBS)
 
 mutants-draw:
 	python3 dv/mutants/draw_mutants.py
