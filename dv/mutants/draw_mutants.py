@@ -4,7 +4,8 @@
 # ============================================================================
 """Draws one-line faults from the RTL of each unit with shuf, half of them on
 control lines, and appends them to mutants.tsv. Rows already in the table
-stay; a later draw only adds rows."""
+stay; a later draw only adds rows. With --since, only lines added or changed
+after that revision are drawn, in turn over the units that have them."""
 
 import argparse
 import os
@@ -55,10 +56,28 @@ CONTROL = re.compile(r"\b(if|case|state|valid|ready|_en\b|_en_|pending|busy|"
                      re.I)
 
 
-def candidates(path):
+def changed_lines(name, since):
+    """Line numbers of rtl/name added or changed after revision since."""
+    path = "rtl/" + name
+    known = subprocess.run(["git", "cat-file", "-e", f"{since}:{path}"],
+                           cwd=ROOT, capture_output=True)
+    if known.returncode != 0:
+        return None
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", path], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start, length = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(start, start + length))
+    return numbers
+
+
+def candidates(path, only=None):
     rows = []
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
+            if only is not None and number not in only:
+                continue
             text = line.rstrip("\n")
             code = text.split("//", 1)[0]
             stripped = code.strip()
@@ -89,40 +108,81 @@ def shuf(items, count, seed_name):
     return result.stdout.split("\n")[:count]
 
 
+def make_row(item, kind, seed_name):
+    unit, name, number, text, usable, tests = item
+    choice = shuf([str(i) for i in range(len(usable))], 1,
+                  seed_name + f"_{name}_{number}")[0]
+    op_name, pattern, replacement = usable[int(choice)]
+    new = re.sub(pattern, replacement, text, count=1)
+    return [unit, kind, name, str(number), op_name, text.strip(), new.strip(),
+            tests]
+
+
+def spread(pool, count, seed_name):
+    """Units in shuf order, one line each in turn, kinds alternating."""
+    units = sorted({item[0] for kind in pool for item in pool[kind]})
+    order = shuf(units, len(units), seed_name + "_units")
+    queues = {}
+    for unit in order:
+        for kind in ("control", "data"):
+            keys = [str(i) for i, item in enumerate(pool[kind])
+                    if item[0] == unit]
+            queues[unit, kind] = [pool[kind][int(key)] for key in
+                                  shuf(keys, len(keys),
+                                       seed_name + f"_{unit}_{kind}")]
+    rows = []
+    made = {"control": 0, "data": 0}
+    slot = 0
+    while len(rows) < count and any(queues.values()):
+        unit = order[slot % len(order)]
+        slot += 1
+        # The kind behind goes first, and a unit without it gives the other
+        kind = min(("control", "data"), key=lambda name: made[name])
+        if not queues[unit, kind]:
+            kind = "data" if kind == "control" else "control"
+        if queues[unit, kind]:
+            made[kind] += 1
+            rows.append(make_row(queues[unit, kind].pop(0), kind, seed_name))
+    return rows
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed-name", default="mintaka_first_draw")
+    parser.add_argument("--since", default="")
     args = parser.parse_args()
-
-    pool = {"control": [], "data": []}
-    for unit, files, tests in UNITS:
-        for name in files:
-            for number, text, kind, usable in candidates(
-                    os.path.join(ROOT, "rtl", name)):
-                pool[kind].append((unit, name, number, text, usable, tests))
 
     existing = []
     if os.path.exists(TABLE):
         with open(TABLE) as handle:
             existing = [line.rstrip("\n").split("\t") for line in handle
                         if line.strip() and not line.startswith("#")]
-    taken = {(row[3], row[4]) for row in existing}
+    # Line numbers of old rows drift, so their text marks them as taken
+    taken = {(row[3], " ".join(row[6].split())) for row in existing}
+
+    pool = {"control": [], "data": []}
+    for unit, files, tests in UNITS:
+        for name in files:
+            only = changed_lines(name, args.since) if args.since else None
+            for number, text, kind, usable in candidates(
+                    os.path.join(ROOT, "rtl", name), only):
+                if (name, " ".join(text.split())) not in taken:
+                    pool[kind].append((unit, name, number, text, usable,
+                                       tests))
 
     rows = []
-    for kind in ("control", "data"):
-        keys = [f"{i}" for i, item in enumerate(pool[kind])
-                if (item[1], str(item[2])) not in taken]
-        for key in shuf(keys, args.count // 2, args.seed_name + "_" + kind):
-            unit, name, number, text, usable, tests = pool[kind][int(key)]
-            choice = shuf([str(i) for i in range(len(usable))], 1,
-                          args.seed_name + f"_{name}_{number}")[0]
-            op_name, pattern, replacement = usable[int(choice)]
-            new = re.sub(pattern, replacement, text, count=1)
-            rows.append([unit, kind, name, str(number), op_name,
-                         text.strip(), new.strip(), tests])
+    if args.since:
+        rows = spread(pool, args.count, args.seed_name)
+    else:
+        for kind in ("control", "data"):
+            keys = [str(i) for i in range(len(pool[kind]))]
+            for key in shuf(keys, args.count // 2,
+                            args.seed_name + "_" + kind):
+                rows.append(make_row(pool[kind][int(key)], kind,
+                                     args.seed_name))
 
-    start = len(existing) + 1
+    start = max([int(row[0][1:]) for row in existing] + [0]) + 1
     write_header = not os.path.exists(TABLE)
     with open(TABLE, "a") as handle:
         if write_header:
