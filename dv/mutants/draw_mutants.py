@@ -56,15 +56,22 @@ CONTROL = re.compile(r"\b(if|case|state|valid|ready|_en\b|_en_|pending|busy|"
                      re.I)
 
 
-def changed_lines(name, since):
-    """Line numbers of rtl/name added or changed after revision since."""
+def committed(name, revision):
+    return subprocess.run(["git", "show", f"{revision}:rtl/{name}"],
+                          cwd=ROOT, capture_output=True, text=True,
+                          check=True).stdout
+
+
+def changed_lines(name, since, revision):
+    """Line numbers of rtl/name added or changed from since to revision."""
     path = "rtl/" + name
     known = subprocess.run(["git", "cat-file", "-e", f"{since}:{path}"],
                            cwd=ROOT, capture_output=True)
     if known.returncode != 0:
         return None
-    diff = subprocess.run(["git", "diff", "-U0", since, "--", path], cwd=ROOT,
-                          capture_output=True, text=True, check=True).stdout
+    diff = subprocess.run(["git", "diff", "-U0", since, revision, "--", path],
+                          cwd=ROOT, capture_output=True, text=True,
+                          check=True).stdout
     numbers = set()
     for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
         start, length = int(match.group(1)), int(match.group(2) or 1)
@@ -72,26 +79,24 @@ def changed_lines(name, since):
     return numbers
 
 
-def candidates(path, only=None):
+def candidates(source, only=None):
     rows = []
-    with open(path) as handle:
-        for number, line in enumerate(handle, 1):
-            if only is not None and number not in only:
-                continue
-            text = line.rstrip("\n")
-            code = text.split("//", 1)[0]
-            stripped = code.strip()
-            if (not stripped or stripped.startswith(("`", "localparam",
-                                                      "parameter", "input",
-                                                      "output", "wire [",
-                                                      "reg [", "/*", "*"))
-                    or "assert" in code or "$" in code
-                    or re.search(r"\bfor\s*\(|\bgenvar\b", code)):
-                continue
-            usable = [op for op in OPERATORS if re.search(op[1], code)]
-            if usable:
-                kind = "control" if CONTROL.search(code) else "data"
-                rows.append((number, text, kind, usable))
+    for number, text in enumerate(source.split("\n"), 1):
+        if only is not None and number not in only:
+            continue
+        code = text.split("//", 1)[0]
+        stripped = code.strip()
+        if (not stripped or stripped.startswith(("`", "localparam",
+                                                  "parameter", "input",
+                                                  "output", "wire [",
+                                                  "reg [", "/*", "*"))
+                or "assert" in code or "$" in code
+                or re.search(r"\bfor\s*\(|\bgenvar\b", code)):
+            continue
+        usable = [op for op in OPERATORS if re.search(op[1], code)]
+        if usable:
+            kind = "control" if CONTROL.search(code) else "data"
+            rows.append((number, text, kind, usable))
     return rows
 
 
@@ -151,6 +156,8 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed-name", default="mintaka_first_draw")
     parser.add_argument("--since", default="")
+    # Committed RTL only, never the edits of a working copy
+    parser.add_argument("--revision", default="HEAD")
     args = parser.parse_args()
 
     existing = []
@@ -164,9 +171,10 @@ def main():
     pool = {"control": [], "data": []}
     for unit, files, tests in UNITS:
         for name in files:
-            only = changed_lines(name, args.since) if args.since else None
+            only = changed_lines(name, args.since, args.revision) \
+                if args.since else None
             for number, text, kind, usable in candidates(
-                    os.path.join(ROOT, "rtl", name), only):
+                    committed(name, args.revision), only):
                 if (name, " ".join(text.split())) not in taken:
                     pool[kind].append((unit, name, number, text, usable,
                                        tests))
