@@ -97,6 +97,10 @@ def header_lines(built):
         noise = built["plans"][record["ch"]].noise
         for field, expected, low, high in header_bounds(frame.rate, record["length"],
                                                         frame.level, frame.freq, noise):
+            # The datasheet states no SNR accuracy for a frame whose carrier
+            # phase steps inside it.
+            if field == "SNR" and frame.phase_steps:
+                continue
             lines.append(("limit", "%d %d %s %.3f %.3f %.3f" % (
                 record["ch"], record["start"], field, expected, low, high)))
     return lines
