@@ -159,7 +159,7 @@ so that B / 64 is the mean of p with a time constant of 64 samples
 (16 symbols). The RSSI of the sample is computed from B', referred to the
 input through the gain of the code G, in units of 1/256 dB:
 
-    RSSI = round((771 e + T(k) - L(j) + 1541 (floor(E / 2) + 2) - 19265) / 256),
+    RSSI = round((771 e + T(k) - L(j) + 1541 (floor(E / 2) + 2) - C) / 256),
 
 where e is the position of the leading one of B', k the 4 bits below it
 (zeros below bit 0), T(k) = round(2560 log10(1 + (k + 0.5) / 16)), E =
@@ -167,11 +167,17 @@ floor(G / 8) and j = G mod 8. L = round(5120 log10(M)) for the mantissa M of
 section 3.3 that E mod 2 and j select. The outer round() takes a half up.
 The result is saturated to -128 to 127, and B' = 0 reads -128. The term 1541
 (floor(E / 2) + 2) - L is the gain of the AGC in 1/256 dB with the sign
-reversed. The constant 19265 is round(2560 log10(4 x 2 x 2047^2)), which
-takes the 6 fraction bits of B, the CIC gain of 1/4 in amplitude (1/16 in
-power) and the full scale into account. Full scale (0 dBFS) is the power of
-an input at I = Q = 2047. The error before rounding is within 0.3 dB. The
-table L is listed below.
+reversed. C is 19265 at 4.8 and 2.4 kbaud and 19444 at 9.6 kbaud. The value
+19265 is round(2560 log10(4 x 2 x 2047^2)), which takes the 6 fraction bits
+of B, the CIC gain of 1/4 in amplitude (1/16 in power) and the full scale
+into account. Full scale (0 dBFS) is the power of an input at I = Q = 2047.
+At 9.6 kbaud C is larger by 179, which takes out the mean power gain of the
+band limit on the signal that B holds at sync found, 1.175 (+0.70 dB). That
+signal is the preamble tail and the sync word, RRC-shaped with a roll-off of
+0.25 and weighted by the time constant of B. The gain follows from h, and it
+would be +0.77 dB on the preamble tones (4.8 kHz) alone and +0.61 dB on
+random data. The error before rounding is within 0.3 dB. The table L is
+listed below.
 
 ========  =====  =====  =====  =====  =====  =====  =====  =====
 E mod 2   j = 0  j = 1  j = 2  j = 3  j = 4  j = 5  j = 6  j = 7
@@ -185,6 +191,28 @@ noise of the 4-sps band) in dBFS at the input, without the fast-attack bias
 of P. The squelch of a channel opens when RSSI is -SQ_LEVEL or higher and
 closes when RSSI is -SQ_LEVEL - 3 or lower. In between it keeps its state. A
 clear zeroes B and closes the squelch. B keeps running in tracking mode.
+
+The error of RSSI at sync found against 10 log10(Ps + Pband) (section 6.4 of
+the Mintaka-RX interface datasheet) was measured on the floating-point model
+of section 10 before rounding, with bursts at -25 dBFS of a 4-byte payload,
+carrier offsets across 2.4 kHz and clock offsets across 100 ppm. The mean,
+the standard deviation and the range of the error are listed below in dB.
+
+====  ===========  ===================  ======  ===================
+Rate  Noise-free   Noise-free           10 dB   10 dB Eb/N0
+      frames       mean, sd, range      frames  mean, sd, range
+====  ===========  ===================  ======  ===================
+9.6   67           +0.13, 0.11,         300     +0.04, 0.46,
+                   -0.26 to +0.35               -1.09 to +1.41
+4.8   92           -0.17, 0.03,         300     +0.47, 0.42,
+                   -0.26 to -0.12               -0.60 to +1.72
+2.4   91           -0.54, 0.09,         299     +0.27, 0.51,
+                   -0.71 to -0.34               -1.03 to +1.78
+====  ===========  ===================  ======  ===================
+
+With a neighbour 10 dB above the burst at 9.6 kbaud and 10 dB Eb/N0, without
+offsets, the error is +1.15 dB on average (sd 0.79 dB, up to +3.67 dB), from
+the part of the neighbour that the band limit passes.
 
 On a burst at 10 dB Eb/N0, B rises 5.4 dB above the noise at 4.8 and 2.4
 kbaud and about 8.7 dB at 9.6 kbaud, where the band limit removes half of the
@@ -208,7 +236,7 @@ ports of the unit are listed below.
 Port             Width   Meaning
 ===============  ======  ====================================================
 ``s_valid``      1       Sample strobe, once per 4-sps sample
-``s_tag``        86      Slot tag (CH, CLR and SQ_LEVEL used)
+``s_tag``        86      Slot tag (CH, RATE, CLR and SQ_LEVEL used)
 ``s_side``       27      Side band of the decimator (the code G in the RSSI
                          field used)
 ``s_lag_valid``  1       z0 from the filter array, 2 clocks after ``s_valid``

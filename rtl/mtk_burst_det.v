@@ -9,8 +9,8 @@ module mtk_burst_det #(
     input  wire                     clk,
     input  wire                     rst_n,
     input  wire                     s_valid,
-    // Only CH, CLR and SQ_LEVEL of the tag and the gain code of the side
-    // band are used
+    // Only CH, RATE, CLR and SQ_LEVEL of the tag and the gain code of the
+    // side band are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [   `MTK_TAG_W-1:0] s_tag,
     input  wire [  `MTK_SIDE_W-1:0] s_side,
@@ -50,6 +50,7 @@ module mtk_burst_det #(
   localparam signed [SUM_W-1:0] LOG2_STEP = 18'sd771;
   localparam signed [SUM_W-1:0] GAIN_STEP = 18'sd1541;
   localparam signed [SUM_W-1:0] FULL_SCALE_LOG = 18'sd19265;
+  localparam signed [SUM_W-1:0] FULL_SCALE_LOG_9K6 = 18'sd19444;
   localparam signed [SUM_W-1:0] HALF = 18'sd128;
   localparam signed [SUM_W-1:0] RSSI_MAX = 18'sd127;
   localparam signed [SUM_W-1:0] RSSI_MIN = -18'sd128;
@@ -91,13 +92,15 @@ module mtk_burst_det #(
   reg              clear_reg;
   reg [       7:0] sq_level_reg;
   reg [CODE_W-1:0] code_reg;
+  reg              narrow_reg;
 
   always @(posedge clk) begin
     if (s_valid) begin
       channel_reg  <= s_tag[ADDR_W-1:0];
       clear_reg    <= s_tag[`MTK_TAG_CLR];
       sq_level_reg <= s_tag[`MTK_TAG_SQ_LEVEL];
-      code_reg <= s_side[`MTK_SIDE_RSSI];
+      code_reg     <= s_side[`MTK_SIDE_RSSI];
+      narrow_reg   <= s_tag[`MTK_TAG_RATE] == `MTK_RATE_9K6;
     end
   end
 
@@ -220,11 +223,15 @@ module mtk_burst_det #(
   end
 
   wire signed [SUM_W-1:0] gain_steps = $signed({{(SUM_W - 4) {1'b0}}, gain_exp[4:1]}) + 18'sd2;
+
+  // At 9.6 kbaud the offset also takes out the mean gain of the band limit on
+  // the preamble tail and sync word (179/256 dB)
+  wire signed [SUM_W-1:0] offset = narrow_reg ? FULL_SCALE_LOG_9K6 : FULL_SCALE_LOG;
   reg signed  [SUM_W-1:0] gain_term_reg;
 
   always @(posedge clk) begin
     if (stage[1]) begin
-      gain_term_reg <= gain_steps * GAIN_STEP - $signed(gain_log) - FULL_SCALE_LOG + HALF;
+      gain_term_reg <= gain_steps * GAIN_STEP - $signed(gain_log) - offset + HALF;
     end
   end
 

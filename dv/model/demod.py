@@ -55,6 +55,11 @@ SLIDING = dict(
 # Band limit of the estimator and burst detector inputs at D = 1: nine line
 # taps, sum 64, centre four samples behind the newest
 BAND_TAPS = np.array([-3, -4, 4, 20, 30, 20, 4, -4, -3]) / 64.0
+
+# Mean power gain of the band limit on the preamble tail and sync word that
+# the in-band power holds at sync found, in 1/256 dB, taken out of RSSI
+BAND_GAIN_LOG = 179
+
 EVENT_DELAY = 8                  # beats from the event's symbol to its REACQ
 NORMALISED = dict(
     first_steps=2, kp_first=2 * np.pi * 2.0 ** -3,
@@ -343,6 +348,8 @@ class Demodulator:
         p = self.p
         self.inband_power += (np.abs(x) ** 2 - self.inband_power) * self.s["squelch_leak"]
         referred = self.inband_power * 16.0 / np.maximum(self.gain, 1e-30) ** 2
+        if self.decimation == 1 and self.o["band_limit"]:
+            referred /= 10.0 ** (BAND_GAIN_LOG / 2560.0)
         self.rssi_exact = np.where(self.inband_power > 0, 10 * np.log10(
             np.maximum(referred, 1e-30) / (2 * FULL_SCALE ** 2)), -128.0)
         rssi = np.round(self.rssi_exact)

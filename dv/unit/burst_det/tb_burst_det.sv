@@ -16,7 +16,7 @@ module tb_burst_det #(
   localparam real PI = 3.141592653589793;
   localparam real AGC_TARGET = 256.0;
   localparam real CIC_GAIN = 0.25;
-  localparam int RSSI_OFFSET = 19265;
+  localparam int BAND_GAIN_LOG = 179;
   localparam int LINE_MAX = 511;
 
   // ==========================================================================
@@ -79,9 +79,12 @@ module tb_burst_det #(
   // ==========================================================================
   // Model tables from the formulas of the algorithm
   // ==========================================================================
-  int gain_mant[ 2] [8];
-  int gain_log [ 2] [8];
-  int mant_log [16];
+  int gain_mant[2][8];
+  int gain_log[2][8];
+  int mant_log[16];
+  int rssi_offset;
+  int rssi_offset_9k6;
+  real band_gain;
 
   function automatic int round_real(real value);
     return $rtoi($floor(value + 0.5));
@@ -100,6 +103,13 @@ module tb_burst_det #(
     for (int k = 0; k < 16; k++) begin
       mant_log[k] = round_real(2560.0 * $log10(1.0 + ($itor(k) + 0.5) / 16.0));
     end
+    rssi_offset = round_real(2560.0 * $log10(4.0 * 2.0 * FULL_SCALE * FULL_SCALE));
+    rssi_offset_9k6 = rssi_offset + BAND_GAIN_LOG;
+    band_gain = $pow(10.0, $itor(BAND_GAIN_LOG) / 2560.0);
+  endfunction
+
+  function automatic bit narrow_rate(bit [`MTK_RATE_W-1:0] rate);
+    return rate == `MTK_RATE_9K6;
   endfunction
 
   // Gain of the AGC for a code G
@@ -130,7 +140,7 @@ module tb_burst_det #(
   bit     last_sq;
   real    exact_db;
 
-  function automatic int model_rssi(longint average, int code);
+  function automatic int model_rssi(longint average, int code, bit [`MTK_RATE_W-1:0] rate);
     int e;
     int k;
     int exponent;
@@ -141,7 +151,7 @@ module tb_burst_det #(
     k = int'(((average << 4) >> e) & 15);
     exponent = code >> 3;
     sum = 771 * e + mant_log[k] - gain_log[exponent%2][code%8] + 1541 * (exponent / 2 + 2)
-          - RSSI_OFFSET;
+          - (narrow_rate(rate) ? rssi_offset_9k6 : rssi_offset);
     sum = int'($floor(($itor(sum) + 128.0) / 256.0));
     if (sum > 127) sum = 127;
     if (sum < -128) sum = -128;
@@ -163,18 +173,22 @@ module tb_burst_det #(
     int rssi;
     int open_level;
     bit sq;
+    bit [`MTK_RATE_W-1:0] rate;
+    real band;
     expect_t entry;
     open_level = -int'(tag[`MTK_TAG_SQ_LEVEL]);
+    rate = tag[`MTK_TAG_RATE];
+    band = narrow_rate(rate) ? band_gain : 1.0;
     power = longint'(i) * i + longint'(q) * q;
     if (tag[`MTK_TAG_CLR]) begin
-      rssi = model_rssi(power, code);
+      rssi = model_rssi(power, code, rate);
       if (model_sq[ch] && rssi > open_level - 3 && rssi < open_level) open_clears++;
       model_avg[ch] = 0;
       model_sq[ch]  = 1'b0;
     end
     average = model_avg[ch] + power - (model_avg[ch] >> 6);
     if (average >= (longint'(1) << 25)) fail(ch, $sformatf("average %0d past 25 bits", average));
-    rssi = model_rssi(average, code);
+    rssi = model_rssi(average, code, rate);
     sq   = model_sq[ch] ? (rssi > open_level - 3) : (rssi >= open_level);
     if (sq && !model_sq[ch]) opens++;
     if (!sq && model_sq[ch]) closes++;
@@ -186,7 +200,7 @@ module tb_burst_det #(
             code
         ) * code_gain(
             code
-        )) / (2.0 * FULL_SCALE * FULL_SCALE)
+        )) / (2.0 * FULL_SCALE * FULL_SCALE) / band
     );
     model_avg[ch] = average;
     model_sq[ch] = sq;
@@ -287,7 +301,7 @@ module tb_burst_det #(
     if ($urandom_range(9) == 0) repeat ($urandom_range(5)) @(posedge clk);
   endtask
 
-  // Tone at the decimator output for an input tone at level_db dBFS
+  // Tone in z0 for an input tone at level_db dBFS
   real level_db[NUM_CHANNELS];
   real phase[NUM_CHANNELS];
   real step[NUM_CHANNELS];
@@ -309,10 +323,13 @@ module tb_burst_det #(
     code_of[ch] = power_code(longint'(amplitude * amplitude * 256.0));
   endfunction
 
+  // At 9.6 kbaud the tone leaves the band limit with its nominal gain on the
+  // preamble tail and sync word
   function automatic void tone(int ch, output int i, output int q);
     real amplitude;
     amplitude = FULL_SCALE * $sqrt(2.0) * $pow(10.0, level_db[ch] / 20.0) * code_gain(code_of[ch]) *
         CIC_GAIN;
+    if (narrow_rate(source.rate[ch])) amplitude *= $sqrt(band_gain);
     i = clamp_line(amplitude * $cos(phase[ch]));
     q = clamp_line(amplitude * $sin(phase[ch]));
     phase[ch] += step[ch];
@@ -466,7 +483,8 @@ module tb_burst_det #(
     endcase
     // A clear whose first reading falls inside the hysteresis of the level
     if (clear && $urandom_range(1) == 1) begin
-      level = -model_rssi(longint'(i) * i + longint'(q) * q, code) - 1 - $urandom_range(1);
+      level = -model_rssi(longint'(i) * i + longint'(q) * q, code, tag[`MTK_TAG_RATE]) - 1 -
+          $urandom_range(1);
       if (level >= 0 && level <= 255) begin
         sq_level[ch] = level;
         tag[`MTK_TAG_SQ_LEVEL] = level;
