@@ -197,9 +197,9 @@ timing                      205           SRAM macros
 fll history                 74            Two-port SRAM macros
 burst                       26            Flip-flops (3,328 bits)
 freq_est                    227           SRAM macros
-pll                         180           SRAM macros
+pll                         181           SRAM macros
 sync                        96            SRAM macros
-Total of the context        1,732
+Total of the context        1,733
 registers (``mtk_regs``)    111           Four 256 x 32 two-port macros
 ==========================  ============  ==================================
 

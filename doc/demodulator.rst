@@ -981,7 +981,7 @@ N            LSB, 4 fraction bits, 20 bits    Average of the magnitude of y
 M            LSB, 4 fraction bits, signed     Lock metric
 LOCK         1 bit                            Lock state
 V            LSB^2, 8 fraction bits           EVM average
-n            0 to 255, saturating             Symbols since the last restart
+n            0 to 511, saturating             Symbols since the last restart
 r            2^-16 turn, wraps                Slip reference
 ===========  ===============================  ================================
 
@@ -1021,22 +1021,37 @@ towards minus infinity.
        F <- F + KI e,     phi <- phi + KP e + F.
 
    KP and KI are ``PLL_KP`` and ``PLL_KI``, with the acquisition values while
-   the tag's TRACK is low and the tracking values while it is high. The
-   first two symbols after a restart (n of 0 or 1 before the update) use
-   KP = 2^-15 (``PLL_KP_FIRST``), which takes out about 80 % of the phase
-   error at each of them, so the loop phase starts from the first clean
-   preamble symbols.
-5. Averages. With g = min(8, floor(log2(n + 1))), so that the first symbol
-   after a restart loads the averages directly:
+   the tag's TRACK is low and the tracking values while it is high.
+
+   The first symbol after a restart (n = 0) instead sets the start phase,
+   half the angle of x^2 in (-90, 90] degrees, and leaves F at zero. A burst
+   received with zero carrier phase therefore starts at phase 0 and keeps
+   the polarity it was sent with. x is first turned into the right half
+   plane: it is negated when Re x < 0, or Re x = 0 and Im x < 0. Twelve
+   CORDIC steps in vectoring mode then give the angle, with X_0 and Y_0 the
+   components of the turned x and Z_0 = 0. For i = 0 to 11, with d = +1 when
+   Y_i >= 0 and -1 otherwise,
+
+       X_(i+1) = X_i + d floor(Y_i / 2^i),
+       Y_(i+1) = Y_i - d floor(X_i / 2^i),
+       Z_(i+1) = Z_i + d a_i,
+
+   where a_i = round(2^24 atan(2^-i) / (2 pi)), which is 2097152, 1238021,
+   654136, 332050, 166669, 83416, 41718, 20860, 10430, 5215, 2608 and 1304.
+   phi is set to Z_12 modulo 2^24, and to 0 when x is 0.
+5. Averages. The first symbol after a restart leaves A, V and M at zero,
+   and the next one loads A and V directly. With
+   g = min(8, floor(log2(n))) for n >= 1:
 
        A <- A + (abs(Re y) - A) 2^-g,
        V <- V + ((abs(Re y) - floor(A_old))^2 + (Im y)^2 - V) 2^-g,
        M <- M + ((abs(Re y) - abs(Im y)) - M) / 16  (LOCK_ALPHA),
-       n <- min(n + 1, 255),
 
-   where A_old is A before this symbol. The difference
+   where A_old is A before this symbol. The EVM sample of the loading symbol
+   (g = 0) is (Im y)^2 alone, because A_old is still zero and the sample
+   would otherwise hold the whole symbol power. The difference
    abs(Re y) - floor(A_old) is limited to -65535 to 65535 and the sum of the
-   two squares to 2^32 - 1.
+   two squares to 2^32 - 1. Every symbol then sets n <- min(n + 1, 511).
 6. Lock. LOCK is set when M exceeds half of A (``LOCK_ON``) and cleared
    when M falls below a quarter of A (``LOCK_OFF``), with the updated M and
    A. In the stored units (A in 2^-8 LSB, M in 2^-4 LSB) the tests are
@@ -1066,7 +1081,6 @@ Ki' = 2 pi 4096 KI) are listed below. They hold at any symbol amplitude.
 ================  =======  =======  =======  =====
 Mode              Kp'      Ki'      Damping  BnT
 ================  =======  =======  =======  =====
-First two steps   0.785    0.0245   n/a      n/a
 Acquisition       0.393    0.0245   1.25     0.114
 Tracking          0.098    0.0031   0.89     0.032
 ================  =======  =======  =======  =====
@@ -1080,7 +1094,10 @@ From a random phase with a frequency offset of up to 0.004 turn per symbol
 (38 Hz at 9.6 kbaud) and Es/N0 of 10 dB, LOCK is set within 40 symbols of
 the restart. The SNR estimate in tracking mode is within 1 dB of Es/N0 at
 10 and 20 dB after 1200 symbols. At the end of a short frame the averages
-have run over fewer symbols (g below 8), so the estimate is noisier.
+have run over fewer symbols (g below 8), so the estimate is noisier. The
+start phase and the EVM sample of the loading symbol keep the power of the
+first symbols out of V, which would otherwise hold a short frame without
+noise near 20 dB.
 
 7.2 Cycle slips
 ---------------
@@ -1312,9 +1329,6 @@ Parameter           Value            Meaning
 ``TIM_KI``          2^-30, 2^-32     Timing loop integral gain, cycle per
                                      sample per LSB of e, acquisition and
                                      tracking
-``PLL_KP_FIRST``    2^-15            PLL proportional gain of the first two
-                                     symbols after a restart, turn per LSB
-                                     of the scaled error e
 ``PLL_KP``          2^-16, 2^-18     PLL proportional gain, turn per LSB of
                                      e, acquisition and tracking
 ``PLL_KI``          2^-20, 2^-23     PLL integral gain, turn per symbol per
@@ -1338,9 +1352,9 @@ Bank                        Before    After     Change
 agc                         62        61        Squelch state moves out
 burst (new)                 n/a       26        In-band average B, squelch
 freq_est                    416       227       Leaky sums, no sample history
-pll                         160       180       Magnitude average N
+pll                         160       181       Magnitude average N, count
 sync                        95        96        Search saw SETTLE
-Total of all banks          1,904     1,760
+Total of all banks          1,904     1,761
 ==========================  ========  ========  ===============================
 
 The side band gains the bit SETTLE (27 bits), and between the AGC and the
@@ -1384,14 +1398,14 @@ symbols from the first preamble symbol to LOCK.
 ====================  ======  ===============  ===============  ===============
 Configuration         Bursts  9.6 kbaud        4.8 kbaud        2.4 kbaud
 ====================  ======  ===============  ===============  ===============
-As designed           1000    100.0 (32 / 36)  100.0 (31 / 34)  100.0 (31 / 35)
+As designed           1000    100.0 (32 / 35)  100.0 (31 / 34)  100.0 (31 / 34)
 Previous description  300     56.7 (33 / 58)   36.0 (32 / 59)   46.3 (32 / 76)
-No timing preset      300     100.0 (32 / 35)  100.0 (31 / 35)  100.0 (31 / 35)
+No timing preset      300     100.0 (32 / 36)  100.0 (31 / 34)  100.0 (31 / 35)
 PLL not normalised    300     97.7 (24 / 42)   96.7 (22 / 32)   96.3 (22 / 32)
-Sync found on LOCK    300     100.0 (32 / 35)  100.0 (31 / 34)  100.0 (31 / 35)
-FLL acquisition gain  300     97.7 (32 / 36)   87.7 (31 / 36)   96.0 (31 / 35)
-No band limit         300     100.0 (31 / 34)  100.0 (31 / 34)  100.0 (31 / 35)
-Settle 36 and 37      300     100.0 (36 / 39)  100.0 (35 / 38)  100.0 (35 / 39)
+Sync found on LOCK    300     100.0 (32 / 35)  100.0 (30 / 33)  100.0 (31 / 34)
+FLL acquisition gain  300     97.3 (32 / 36)   88.0 (31 / 35)   95.7 (31 / 34)
+No band limit         300     100.0 (31 / 33)  100.0 (30 / 33)  100.0 (31 / 34)
+Settle 36 and 37      300     100.0 (36 / 39)  100.0 (34 / 37)  100.0 (35 / 38)
 ====================  ======  ===============  ===============  ===============
 
 The design meets the target of 99 % of frames acquired from the 32-symbol
@@ -1429,15 +1443,15 @@ combinations of +-2.4 kHz and +-100 ppm in turn, and points with fewer than
 ====  ====================  ========  ========  ========  ========  ======
 Rate  Offsets               Eb/N0 dB  Theory    Limit     Model     Bits
 ====  ====================  ========  ========  ========  ========  ======
-9.6   0 Hz, 0 ppm           4         1.25e-02  2.29e-02  1.48e-02  59392
-9.6   0 Hz, 0 ppm           6         2.39e-03  5.95e-03  2.69e-03  95744
-9.6   0 Hz, 0 ppm           7         7.73e-04  2.39e-03  1.17e-03  100864
+9.6   0 Hz, 0 ppm           4         1.25e-02  2.29e-02  1.48e-02  57856
+9.6   0 Hz, 0 ppm           6         2.39e-03  5.95e-03  2.71e-03  95744
+9.6   0 Hz, 0 ppm           7         7.73e-04  2.39e-03  1.16e-03  100352
 9.6   0 Hz, 0 ppm           8         1.91e-04  7.73e-04  2.94e-04  101888
-9.6   +-2.4 kHz, +-100 ppm  4         1.25e-02  2.29e-02  1.61e-02  14336
-9.6   +-2.4 kHz, +-100 ppm  6         2.39e-03  5.95e-03  2.86e-03  66048
-9.6   +-2.4 kHz, +-100 ppm  7         7.73e-04  2.39e-03  8.99e-04  90112
-9.6   +-2.4 kHz, +-100 ppm  8         1.91e-04  7.73e-04  2.11e-04  99328
-2.4   +-2.4 kHz, +-100 ppm  7         7.73e-04  2.39e-03  1.14e-03  93696
+9.6   +-2.4 kHz, +-100 ppm  4         1.25e-02  2.29e-02  1.53e-02  15360
+9.6   +-2.4 kHz, +-100 ppm  6         2.39e-03  5.95e-03  2.88e-03  65536
+9.6   +-2.4 kHz, +-100 ppm  7         7.73e-04  2.39e-03  8.94e-04  90624
+9.6   +-2.4 kHz, +-100 ppm  8         1.91e-04  7.73e-04  2.01e-04  99328
+2.4   +-2.4 kHz, +-100 ppm  7         7.73e-04  2.39e-03  1.13e-03  93696
 ====  ====================  ========  ========  ========  ========  ======
 
 All 9 judged points are within the limit.
@@ -1459,7 +1473,7 @@ such bursts are listed below.
 ====  ===============  =================  =============  =============  =============
 Rate  Noise RSSI dBFS  Open on noise (%)  Bursts opened  Median symbol  Latest symbol
 ====  ===============  =================  =============  =============  =============
-9.6   -32              0.0000             100 of 100     1.7            5.2
+9.6   -33              0.0775             100 of 100     1.2            5.0
 4.8   -30              0.0000             100 of 100     2.2            6.2
 2.4   -30              0.0000             100 of 100     4.1            10.1
 ====  ===============  =================  =============  =============  =============
@@ -1478,14 +1492,14 @@ delivered and the bursts that brought no estimate are listed below.
 Configuration  Rate  Neighbour  Its rate  Level dB  Delivered (%)  No estimate
 =============  ====  =========  ========  ========  =============  ===========
 As designed    9.6   data       9.6       +0        100.0          0
-As designed    9.6   data       9.6       +10       41.0           26
+As designed    9.6   data       9.6       +10       40.0           26
 As designed    9.6   preamble   9.6       +0        30.0           37
 As designed    9.6   preamble   9.6       +10       6.0            27
 As designed    4.8   data       4.8       +0        100.0          0
 As designed    4.8   data       4.8       +10       100.0          0
 As designed    4.8   preamble   4.8       +0        100.0          0
 As designed    4.8   preamble   4.8       +10       100.0          0
-As designed    4.8   data       9.6       +10       17.0           24
+As designed    4.8   data       9.6       +10       17.0           23
 As designed    2.4   data       2.4       +0        100.0          0
 As designed    2.4   data       2.4       +10       100.0          0
 As designed    2.4   preamble   2.4       +0        100.0          0
@@ -1496,19 +1510,19 @@ No band limit  9.6   data       9.6       +10       0.0            92
 No band limit  9.6   preamble   9.6       +0        0.0            95
 No band limit  9.6   preamble   9.6       +10       0.0            100
 FLL held       9.6   data       9.6       +0        100.0          0
-FLL held       9.6   data       9.6       +10       66.0           26
+FLL held       9.6   data       9.6       +10       65.0           26
 FLL held       9.6   preamble   9.6       +0        43.0           37
 FLL held       9.6   preamble   9.6       +10       6.0            27
 =============  ====  =========  ========  ========  =============  ===========
 
 With a 9.6 kbaud neighbour 10 dB above a 9.6 kbaud burst, the band limit of
-section 4.4.1 raises the share delivered from 0.0 to 41.0 % with random data
+section 4.4.1 raises the share delivered from 0.0 to 40.0 % with random data
 and from 0.0 to 6.0 % with a preamble. The target of 99 % is not reached
 next to such neighbours in 4 cases, so the neighbour problem is not yet
-solved: 9.6 kbaud with data at 9.6 kbaud +10 dB (41.0 %), 9.6 kbaud with
+solved: 9.6 kbaud with data at 9.6 kbaud +10 dB (40.0 %), 9.6 kbaud with
 preamble at 9.6 kbaud +0 dB (30.0 %), 9.6 kbaud with preamble at 9.6 kbaud
 +10 dB (6.0 %), 4.8 kbaud with data at 9.6 kbaud +10 dB (17.0 %). With the
-FLL held after the estimate, random data 10 dB above gives 66.0 %, so part
+FLL held after the estimate, random data 10 dB above gives 65.0 %, so part
 of the loss lies in the FLL, whose upper band-edge lobe (3.6 to 8.4 kHz at
 9.6 kbaud) takes in the leakage. A preamble neighbour at 9.6 kbaud puts a
 tone at 7.7 kHz, which the band limit cannot separate from the outer
@@ -1528,5 +1542,5 @@ SETTLE.
 Configuration           Bursts  Delivered (%)  Lost estimates
 ======================  ======  =============  ==============
 As designed             500     100.0          0
-REACQ on every timeout  500     100.0          14
+REACQ on every timeout  500     100.0          15
 ======================  ======  =============  ==============

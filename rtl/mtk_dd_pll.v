@@ -47,7 +47,7 @@ module mtk_dd_pll #(
   localparam METRIC_FRAC = 4;
   localparam EVM_W = 40;
   localparam EVM_FRAC = 8;
-  localparam COUNT_W = 8;
+  localparam COUNT_W = 9;
   localparam SLIP_W = 16;
 
   localparam ROW_PHASE_LSB = 0;
@@ -63,12 +63,18 @@ module mtk_dd_pll #(
   localparam ROW_W = ROW_GEN_LSB + `MTK_GEN_W;
 
   // Loop gains as left shifts of the scaled error into 2^-24 turn units
-  localparam KP_SHIFT_FIRST = 9;
   localparam KP_SHIFT_ACQ = 8;
   localparam KI_SHIFT_ACQ = 4;
   localparam KP_SHIFT_TRACK = 6;
   localparam KI_SHIFT_TRACK = 1;
-  localparam FIRST_STEPS = 2;
+
+  // Start phase by CORDIC, angles atan(2^-i) in 2^-24 turn
+  localparam CORDIC_W = 19;
+  localparam CORDIC_STEPS = 12;
+  localparam [PHASE_W*CORDIC_STEPS-1:0] CORDIC_ANGLES = {
+    24'd1304, 24'd2608, 24'd5215, 24'd10430, 24'd20860, 24'd41718,
+    24'd83416, 24'd166669, 24'd332050, 24'd654136, 24'd1238021, 24'd2097152
+  };
 
   // Scaled error, 2^(4 - q) applied as a left shift by NORM_BIAS and a
   // right shift by q
@@ -188,6 +194,46 @@ module mtk_dd_pll #(
       end
     end
   end
+
+  // ==========================================================================
+  // Stages 1 to 13: start phase
+  // ==========================================================================
+  // The first symbol after a restart sets the loop phase to the angle of x
+  // in (-1/4, 1/4] turn. x is turned into the right half plane, then twelve
+  // vectoring steps run one per clock and finish before stage 14.
+  wire signed [SYM_W-1:0] start_re = in_i_reg;
+  wire signed [SYM_W-1:0] start_im = in_q_reg;
+  wire start_flip = start_re[SYM_W-1] || ((start_re == 0) && start_im[SYM_W-1]);
+  wire signed [CORDIC_W-1:0] start_re_wide = {{(CORDIC_W - SYM_W) {start_re[SYM_W-1]}}, start_re};
+  wire signed [CORDIC_W-1:0] start_im_wide = {{(CORDIC_W - SYM_W) {start_im[SYM_W-1]}}, start_im};
+
+  reg signed [CORDIC_W-1:0] cordic_x_reg;
+  reg signed [CORDIC_W-1:0] cordic_y_reg;
+  reg [PHASE_W-1:0] cordic_z_reg;
+  reg [3:0] cordic_step_reg;
+  reg start_zero_reg;
+
+  wire cordic_down = !cordic_y_reg[CORDIC_W-1];
+  wire signed [CORDIC_W-1:0] cordic_x_shifted = cordic_x_reg >>> cordic_step_reg;
+  wire signed [CORDIC_W-1:0] cordic_y_shifted = cordic_y_reg >>> cordic_step_reg;
+  wire [PHASE_W-1:0] cordic_angle = CORDIC_ANGLES[cordic_step_reg*PHASE_W+:PHASE_W];
+
+  always @(posedge clk) begin
+    if (stage_reg[0]) begin
+      cordic_x_reg    <= start_flip ? -start_re_wide : start_re_wide;
+      cordic_y_reg    <= start_flip ? -start_im_wide : start_im_wide;
+      cordic_z_reg    <= {PHASE_W{1'b0}};
+      cordic_step_reg <= 4'd0;
+      start_zero_reg  <= (start_re == 0) && (start_im == 0);
+    end else if (|stage_reg[CORDIC_STEPS:1]) begin
+      cordic_x_reg    <= cordic_down ? cordic_x_reg + cordic_y_shifted : cordic_x_reg - cordic_y_shifted;
+      cordic_y_reg    <= cordic_down ? cordic_y_reg - cordic_x_shifted : cordic_y_reg + cordic_x_shifted;
+      cordic_z_reg    <= cordic_down ? cordic_z_reg + cordic_angle : cordic_z_reg - cordic_angle;
+      cordic_step_reg <= cordic_step_reg + 4'd1;
+    end
+  end
+
+  wire [PHASE_W-1:0] start_phase = start_zero_reg ? {PHASE_W{1'b0}} : cordic_z_reg;
 
   // ==========================================================================
   // Stage 2: cosine and sine of the loop phase
@@ -378,16 +424,25 @@ module mtk_dd_pll #(
   wire signed [SYM_W:0] y_im_wide = {y_im_reg[SYM_W-1], y_im_reg};
   assign phase_error = decision_reg ? y_im_wide : -y_im_wide;
 
-  // Gear of the averages, 2^-g with g = floor(log2(n + 1))
+  // The first symbol after a restart only sets the start phase and N
+  wire start = (count_reg == {COUNT_W{1'b0}});
+
+  // Gears 2^-g of the averages, g = floor(log2(n)), and of N,
+  // h = floor(log2(n + 1)), each with its limit
   reg [3:0] gear;
+  reg [2:0] mag_gear;
   wire [COUNT_W:0] count_plus = {1'b0, count_reg} + 1'b1;
   integer gear_bit;
 
   always @(*) begin
-    gear = 4'd0;
+    gear     = 4'd0;
+    mag_gear = 3'd0;
     for (gear_bit = 1; gear_bit <= GEAR_MAX; gear_bit = gear_bit + 1) begin
-      if (count_plus >= (1 << gear_bit)) begin
+      if ({1'b0, count_reg} >= (1 << gear_bit)) begin
         gear = gear_bit[3:0];
+      end
+      if ((gear_bit <= MAG_GEAR_MAX) && (count_plus >= (1 << gear_bit))) begin
+        mag_gear = gear_bit[2:0];
       end
     end
   end
@@ -408,7 +463,7 @@ module mtk_dd_pll #(
 
   always @(posedge clk) begin
     if (stage_reg[6]) begin
-      amp_shift_reg <= amp_step >>> gear;
+      amp_shift_reg <= start ? $signed({(AMP_W + 1) {1'b0}}) : (amp_step >>> gear);
     end
   end
 
@@ -418,16 +473,18 @@ module mtk_dd_pll #(
   wire signed [SYM_W:0] metric_sample = $signed({1'b0, abs_re}) - $signed({1'b0, abs_im});
   wire signed [METRIC_W:0] metric_step = $signed({metric_sample, {METRIC_FRAC{1'b0}}}) - metric_reg;
   wire signed [METRIC_W:0] metric_sum = metric_reg + (metric_step >>> LOCK_SHIFT);
-  wire signed [METRIC_W-1:0] metric_next = metric_sum[METRIC_W-1:0];
+  wire signed [METRIC_W-1:0] metric_next = start ? metric_reg : metric_sum[METRIC_W-1:0];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // EVM samples against the stored amplitude
+  // EVM samples against the stored amplitude. The symbol that loads the
+  // averages has no amplitude to compare with, so its sample is Im y alone.
   wire signed [MULT_W:0] amp_dev = $signed(
       {2'b00, abs_re}
   ) - $signed(
       {1'b0, amp_reg[AMP_W-1:AMP_FRAC]}
   );
-  assign evm_re = (amp_dev > 65535) ? 17'sd65535 : (amp_dev < -65535) ? -17'sd65535 :
+  assign evm_re = (gear == 4'd0) ? {MULT_W{1'b0}} :
+                  (amp_dev > 65535) ? 17'sd65535 : (amp_dev < -65535) ? -17'sd65535 :
                   amp_dev[MULT_W-1:0];
   // Im y is taken from the rounding, a cycle before it is registered, so
   // that the squares are issued in stage 7.
@@ -456,6 +513,8 @@ module mtk_dd_pll #(
   reg signed [METRIC_W-1:0] metric_next_reg;
   reg [COUNT_W-1:0] count_next_reg;
   reg [3:0] gear_reg;
+  reg [2:0] mag_gear_reg;
+  reg start_reg;
   reg [SYM_W:0] magnitude_reg;
 
   always @(posedge clk) begin
@@ -473,6 +532,8 @@ module mtk_dd_pll #(
       metric_next_reg <= metric_next;
       count_next_reg  <= count_next;
       gear_reg        <= gear;
+      mag_gear_reg    <= mag_gear;
+      start_reg       <= start;
       magnitude_reg   <= magnitude;
     end
   end
@@ -482,14 +543,13 @@ module mtk_dd_pll #(
   // ==========================================================================
   // The step is within the 20 bits of N and the sample, and N stays between
   // its old value and the sample, so the carry bit is never set.
-  wire [2:0] mag_gear = (gear_reg > MAG_GEAR_MAX) ? MAG_GEAR_MAX[2:0] : gear_reg[2:0];
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [MAG_W:0] mag_step = $signed(
       {magnitude_reg, {MAG_FRAC{1'b0}}}
   ) - $signed(
       {1'b0, mag_reg}
   );
-  wire signed [MAG_W:0] mag_sum = $signed({1'b0, mag_reg}) + (mag_step >>> mag_gear);
+  wire signed [MAG_W:0] mag_sum = $signed({1'b0, mag_reg}) + (mag_step >>> mag_gear_reg);
   /* verilator lint_on UNUSEDSIGNAL */
   reg [MAG_W-1:0] mag_next_reg;
 
@@ -589,9 +649,7 @@ module mtk_dd_pll #(
   // ==========================================================================
   // Proportional and integral terms in 2^-24 turn units
   wire signed [PHASE_W-1:0] error_wide = {{(PHASE_W - ERROR_W) {error_reg[ERROR_W-1]}}, error_reg};
-  wire first_step = (count_reg < FIRST_STEPS);
-  wire signed [PHASE_W-1:0] prop_term = first_step ? (error_wide <<< KP_SHIFT_FIRST) :
-                                        track ? (error_wide <<< KP_SHIFT_TRACK) :
+  wire signed [PHASE_W-1:0] prop_term = track ? (error_wide <<< KP_SHIFT_TRACK) :
                                                 (error_wide <<< KP_SHIFT_ACQ);
   wire signed [PHASE_W-1:0] integ_term = track ? (error_wide <<< KI_SHIFT_TRACK) :
                                                  (error_wide <<< KI_SHIFT_ACQ);
@@ -605,7 +663,7 @@ module mtk_dd_pll #(
 
   always @(posedge clk) begin
     if (stage_reg[12]) begin
-      integ_next_reg <= integ_next;
+      integ_next_reg <= start_reg ? {INTEG_W{1'b0}} : integ_next;
       phase_prop_reg <= phase_reg + prop_term;
     end
   end
@@ -635,7 +693,7 @@ module mtk_dd_pll #(
 
   always @(posedge clk) begin
     if (stage_reg[13]) begin
-      phase_next_reg   <= phase_prop_reg + integ_next_wide;
+      phase_next_reg   <= start_reg ? start_phase : phase_prop_reg + integ_next_wide;
       slip_predict_reg <= slip_ref_reg + integ_turns;
       freq_reg         <= freq_next;
     end
@@ -733,7 +791,7 @@ module mtk_dd_pll #(
 
   always @(posedge clk) begin
     if (stage_reg[11]) begin
-      evm_next_reg <= {evm_high, evm_low_reg[SPLIT_W-1:0]};
+      evm_next_reg <= start_reg ? evm_reg : {evm_high, evm_low_reg[SPLIT_W-1:0]};
     end
   end
 

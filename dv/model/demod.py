@@ -44,8 +44,8 @@ GAINS = dict(
 
 # Carrier estimator: leak of the sums, coherence thresholds over the power
 # sum, smallest count of samples before an estimate, samples blanked after it
-# and leak of the in-band power. Normalised PLL: symbols of the first step and
-# the gains in radian per radian at any level.
+# and leak of the in-band power. Normalised PLL: gains in radian per radian at
+# any level.
 SLIDING = dict(
     leak=2.0 ** -4, leak_c1=2.0 ** -4, coherence_c4=9 / 16, coherence_c16=9 / 16, min_count=24,
     coherence_band=12 / 16, coherence_t=4 / 16,
@@ -62,7 +62,6 @@ BAND_GAIN_LOG = 179
 
 EVENT_DELAY = 8                  # beats from the event's symbol to its REACQ
 NORMALISED = dict(
-    first_steps=2, kp_first=2 * np.pi * 2.0 ** -3,
     kp_acq=2 * np.pi * 2.0 ** -4, ki_acq=2 * np.pi * 2.0 ** -8,
     kp_track=2 * np.pi * 2.0 ** -6, ki_track=2 * np.pi * 2.0 ** -11, amp_g=4,
 )
@@ -592,7 +591,6 @@ class Demodulator:
             self.magnitude[index] += (magnitude(y) - self.magnitude[index]) * weight
             error = decision * y.imag / np.maximum(self.magnitude[index], 1e-9)
             kp = np.where(track, nn["kp_track"], nn["kp_acq"])
-            kp = np.where(n < nn["first_steps"], nn["kp_first"], kp)
             ki = np.where(track, nn["ki_track"], nn["ki_acq"])
         else:
             error = decision * y.imag / SYMBOL_NOMINAL
@@ -602,14 +600,25 @@ class Demodulator:
         self.pll_integ[index] = np.clip(self.pll_integ[index] + ki * error, -limit, limit)
         self.pll_phase[index] += kp * error + self.pll_integ[index]
 
+        # The first symbol after a restart sets the start phase to half the
+        # angle of its square, in (-pi/2, pi/2], and leaves the averages.
+        start = (n == 0) if normalised else np.zeros(len(index), dtype=bool)
+        angle = np.angle(y)
+        angle = np.where(angle > np.pi / 2, angle - np.pi,
+                         np.where(angle <= -np.pi / 2, angle + np.pi, angle))
+        self.pll_phase[index] = np.where(start, angle, self.pll_phase[index])
+        self.pll_integ[index] = np.where(start, 0.0, self.pll_integ[index])
+
         # averages, lock and SNR
-        weight = 2.0 ** -np.minimum(8, np.floor(np.log2(n + 1)))
+        count = n if normalised else n + 1
+        weight = np.where(start, 0.0, 2.0 ** -np.minimum(8, np.floor(np.log2(np.maximum(count, 1)))))
         amplitude = self.amplitude[index]
-        self.evm[index] += ((np.abs(y.real) - np.floor(amplitude)) ** 2 + y.imag ** 2
-                            - self.evm[index]) * weight
+        deviation = np.where(weight == 1.0, 0.0, np.abs(y.real) - np.floor(amplitude))
+        self.evm[index] += (deviation ** 2 + y.imag ** 2 - self.evm[index]) * weight
         self.amplitude[index] += (np.abs(y.real) - amplitude) * weight
-        self.metric[index] += (np.abs(y.real) - np.abs(y.imag) - self.metric[index]) * p["lock_alpha"]
-        self.symbols[index] = np.minimum(n + 1, 255)
+        self.metric[index] += ((np.abs(y.real) - np.abs(y.imag) - self.metric[index])
+                               * np.where(start, 0.0, p["lock_alpha"]))
+        self.symbols[index] = np.minimum(n + 1, 511)
         was = self.locked[index]
         locked = np.where(was, ~(self.metric[index] < p["lock_off"] * self.amplitude[index]),
                           self.metric[index] > p["lock_on"] * self.amplitude[index])

@@ -195,6 +195,37 @@ module tb_dd_pll;
     return 128 * k + longint'($floor(128.0 * $ln(1.0 + (m + 0.5) / 64.0) / $ln(2.0) + 0.5));
   endfunction
 
+  // Start phase: half the angle of x^2 by twelve vectoring steps
+  function automatic longint start_phase(longint x_re, longint x_im);
+    longint x;
+    longint y;
+    longint z;
+    longint x_old;
+    longint angle;
+    if ((x_re == 0) && (x_im == 0)) return 0;
+    x = x_re;
+    y = x_im;
+    if ((x_re < 0) || ((x_re == 0) && (x_im < 0))) begin
+      x = -x_re;
+      y = -x_im;
+    end
+    z = 0;
+    for (int i = 0; i < 12; i++) begin
+      angle = longint'($floor(16777216.0 * $atan(2.0 ** (-i)) / (2.0 * 3.14159265358979323846) + 0.5));
+      x_old = x;
+      if (y >= 0) begin
+        x = x + (y >>> i);
+        y = y - (x_old >>> i);
+        z = z + angle;
+      end else begin
+        x = x - (y >>> i);
+        y = y + (x_old >>> i);
+        z = z - angle;
+      end
+    end
+    return z & 24'hFF_FFFF;
+  endfunction
+
   task automatic model_symbol(input int ch, input longint x_re, input longint x_im,
                               input bit restart, input bit track, input bit settle,
                               input longint jump);
@@ -221,6 +252,7 @@ module tb_dd_pll;
     int     q;
     int     r;
     int     p;
+    bit     start;
     if (restart || settle) begin
       model_phase[ch] = 0;
       model_integ[ch] = 0;
@@ -247,13 +279,15 @@ module tb_dd_pll;
     exp_bit = (y_re > 0);
     exp_soft = int'(clamp((y_re >= 0) ? (y_re >>> 5) : -((-y_re) >>> 5), -127, 127));
 
+    start = (model_count[ch] == 0);
     gear = 0;
-    for (int b = 1; b <= 8; b++) if (model_count[ch] + 1 >= (1 << b)) gear = b;
+    for (int b = 1; b <= 8; b++) if (model_count[ch] >= (1 << b)) gear = b;
+    mag_gear = 0;
+    for (int b = 1; b <= 4; b++) if (model_count[ch] + 1 >= (1 << b)) mag_gear = b;
     abs_re = (y_re < 0) ? -y_re : y_re;
     abs_im = (y_im < 0) ? -y_im : y_im;
 
     // Magnitude average N, then the error scaled by R(r) 2^(4 - q)
-    mag_gear = (gear > 4) ? 4 : gear;
     magnitude = ((abs_re > abs_im) ? abs_re : abs_im) + (((abs_re > abs_im) ? abs_im : abs_re) >>> 1);
     model_mag[ch] = model_mag[ch] + (((magnitude <<< 4) - model_mag[ch]) >>> mag_gear);
     mag_int = model_mag[ch] >>> 4;
@@ -268,19 +302,23 @@ module tb_dd_pll;
       if (error != scaled) error_limited++;
     end
 
-    model_integ[ch] =
-        clamp(model_integ[ch] + (error <<< (track ? 1 : 4)), -(1 << 21), (1 << 21) - 1);
-    model_phase[ch] = (model_phase[ch] +
-                       (error <<< ((model_count[ch] < 2) ? 9 : track ? 6 : 8)) +
-                       model_integ[ch]) & 24'hFF_FFFF;
+    if (start) begin
+      model_integ[ch] = 0;
+      model_phase[ch] = start_phase(x_re, x_im);
+    end else begin
+      model_integ[ch] =
+          clamp(model_integ[ch] + (error <<< (track ? 1 : 4)), -(1 << 21), (1 << 21) - 1);
+      model_phase[ch] = (model_phase[ch] + (error <<< (track ? 6 : 8)) +
+                         model_integ[ch]) & 24'hFF_FFFF;
 
-    amp_old = model_amp[ch];
-    model_amp[ch] = model_amp[ch] + (((abs_re <<< 8) - model_amp[ch]) >>> gear);
-    dev = clamp(abs_re - (amp_old >>> 8), -65535, 65535);
-    square = clamp(dev * dev + y_im * y_im, 0, 64'hFFFF_FFFF);
-    model_evm[ch] = model_evm[ch] + (((square <<< 8) - model_evm[ch]) >>> gear);
-    model_metric[ch] = model_metric[ch] + ((((abs_re - abs_im) <<< 4) - model_metric[ch]) >>> 4);
-    if (model_count[ch] < 255) model_count[ch]++;
+      amp_old = model_amp[ch];
+      model_amp[ch] = model_amp[ch] + (((abs_re <<< 8) - model_amp[ch]) >>> gear);
+      dev = (gear == 0) ? 0 : clamp(abs_re - (amp_old >>> 8), -65535, 65535);
+      square = clamp(dev * dev + y_im * y_im, 0, 64'hFFFF_FFFF);
+      model_evm[ch] = model_evm[ch] + (((square <<< 8) - model_evm[ch]) >>> gear);
+      model_metric[ch] = model_metric[ch] + ((((abs_re - abs_im) <<< 4) - model_metric[ch]) >>> 4);
+    end
+    if (model_count[ch] < 511) model_count[ch]++;
 
     if (!model_lock[ch]) model_lock[ch] = (16 * model_metric[ch] > (model_amp[ch] >>> 1));
     else model_lock[ch] = !(16 * model_metric[ch] < (model_amp[ch] >>> 2));
