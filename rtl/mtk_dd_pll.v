@@ -68,10 +68,12 @@ module mtk_dd_pll #(
   localparam KP_SHIFT_TRACK = 6;
   localparam KI_SHIFT_TRACK = 1;
 
-  // Start phase by CORDIC, angles atan(2^-i) in 2^-24 turn
+  // Start phase by CORDIC, angles atan(2^-i) in 2^-24 turn. The table is
+  // padded to 16 entries because the step count runs on past the last step.
   localparam CORDIC_W = 19;
   localparam CORDIC_STEPS = 12;
-  localparam [PHASE_W*CORDIC_STEPS-1:0] CORDIC_ANGLES = {
+  localparam [PHASE_W*16-1:0] CORDIC_ANGLES = {
+    {4{24'd0}},
     24'd1304, 24'd2608, 24'd5215, 24'd10430, 24'd20860, 24'd41718,
     24'd83416, 24'd166669, 24'd332050, 24'd654136, 24'd1238021, 24'd2097152
   };
