@@ -87,7 +87,9 @@ RSSI        [7:0]     Up to the filter array, the AGC's gain code G of the
 SQ          [8]       Zero up to the filter array. After the FLL and timing
                       unit, the burst detector's squelch state
 CLIP        [9]       AGC, this sample or, after the decimator, any beat of
-                      the 4-sps sample reached full scale
+                      the 4-sps sample reached full scale. After the FLL and
+                      timing unit, any beat since the unit's previous
+                      output for the channel
 FREQ        [25:10]   Derotator, carrier frequency word, the header's FREQ
                       units
 SETTLE      [26]      FLL and timing unit, the symbol was formed while the
@@ -170,7 +172,8 @@ nco         ``mtk_derotator``             Carrier phase, frequency word,
 decim       ``mtk_decimator``             CIC integrators and combs, clip
 line        ``mtk_filter_array``          32 samples of 10 + 10 bits
 timing      ``mtk_fll_timing``            Timing phase and integrator,
-                                          Farrow history
+                                          Farrow history, CLIP since the
+                                          last output
 fll         ``mtk_fll_timing``            FLL error history (section 7)
 pll         ``mtk_dd_pll``                Phase, frequency integrator,
                                           magnitude average, lock, EVM,
@@ -193,13 +196,13 @@ agc                         61            SRAM macro
 nco                         40            SRAM macro
 decim                       129           SRAM macros
 line                        640           Five 256 x 64 macros (two rows)
-timing                      205           SRAM macros
+timing                      206           SRAM macros
 fll history                 74            Two-port SRAM macros
 burst                       26            Flip-flops (3,328 bits)
 freq_est                    227           SRAM macros
 pll                         181           SRAM macros
 sync                        96            SRAM macros
-Total of the context        1,733
+Total of the context        1,735
 registers (``mtk_regs``)    111           Four 256 x 32 two-port macros
 ==========================  ============  ==================================
 

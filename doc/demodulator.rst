@@ -892,6 +892,10 @@ A sample whose tag has CLR or REACQ reads its row with wrap cleared and
 never strobes, but it always produces an output, with its own tag and side
 band and a symbol of zero, so that the units downstream see the clear or
 reacquire.
+Only one sample in four leaves the unit, so the CLIP of an output is the OR
+of the side CLIP over every sample of the channel since its previous output,
+the sample itself included. The timing row keeps this OR in one bit, which a
+clear zeroes and every output clears.
 A symbol strobed on a sample with ``s_est_settle`` leaves as zero, with its
 tag and side band and with SETTLE set in the side band, so that the decision
 PLL does not follow the mix of samples from before and after the carrier
@@ -903,12 +907,12 @@ the side band, low on every other symbol.
 --------------------------
 
 A clear starts the sample from a row of zeros: theta, wrap, I, Q, the three
-matched-filter outputs and the two earlier FLL corrections. A REACQ zeroes
-theta, wrap, I and the earlier corrections and keeps the matched-filter
-outputs and Q. The timing bank row holds these fields, 205 bits (theta 24,
-wrap 1, I 24, Q 24, the matched-filter outputs 6 x 16 and the corrections
-2 x 18), unchanged by the timing preset. TRACK selects the gains of both
-loops for the sample that carries it.
+matched-filter outputs, the two earlier FLL corrections and the CLIP OR. A
+REACQ zeroes theta, wrap, I and the earlier corrections and keeps the
+matched-filter outputs, Q and the CLIP OR. The timing bank row holds these
+fields, 206 bits (theta 24, wrap 1, I 24, Q 24, the matched-filter outputs
+6 x 16, the corrections 2 x 18 and the CLIP OR 1), unchanged by the timing
+preset. TRACK selects the gains of both loops for the sample that carries it.
 
 6.6 Measured behaviour
 ----------------------
@@ -1181,8 +1185,13 @@ END       Last CRC bit                Length, SNR = ``s_snr``, CRCERR, INV,
 ABORT     See below                   Reason
 ========  ==========================  ==========================================
 
-CLIP is set when the side CLIP is set at any symbol from sync found to the
-last CRC bit, both included.
+CLIP is set when the side CLIP is set at any symbol after sync found, up to
+and including the last CRC bit. The side CLIP of a symbol covers every 4-sps
+sample since the previous symbol (section 6.4), so CLIP covers any 4-sps
+sample of the symbols from the one after sync found to the last CRC bit.
+These are the input beats after the beat of sync found up to the beat of the
+last CRC bit. The side CLIP of the sync-found symbol is left out, because it
+covers beats ahead of sync found.
 
 A frame is aborted for the reasons below, in order of priority. An abort
 replaces the BYTE or END of the same symbol.
@@ -1343,8 +1352,9 @@ Parameter           Value            Meaning
 9.1 Context per channel
 -----------------------
 
-The acquisition of sections 3.4, 4.4, 7.1 and 8.3 changes the context rows
-listed below. The other rows keep their widths as built.
+The acquisition of sections 3.4, 4.4, 7.1 and 8.3 and the CLIP OR of
+section 6.4 change the context rows listed below. The other rows keep their
+widths as built.
 
 ==========================  ========  ========  ===============================
 Bank                        Before    After     Change
@@ -1354,7 +1364,8 @@ burst (new)                 n/a       26        In-band average B, squelch
 freq_est                    416       227       Leaky sums, no sample history
 pll                         160       181       Magnitude average N, count
 sync                        95        96        Search saw SETTLE
-Total of all banks          1,904     1,761
+timing                      205       206       CLIP OR since the last output
+Total of all banks          1,904     1,762
 ==========================  ========  ========  ===============================
 
 The side band gains the bit SETTLE (27 bits), and between the AGC and the

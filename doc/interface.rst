@@ -173,8 +173,9 @@ Word     Bits      Field       Meaning
 0        [16]      CRC_ERR     1 when the received CRC did not match
 0        [17]      INVERTED    1 when the frame was received inverted
 0        [18]      CLIP        1 when an input component of the channel
-                               reached full scale (-2048 or 2047) between
-                               sync found and the CRC
+                               reached full scale (-2048 or 2047) at a
+                               beat after TIMESTAMP, up to the beat at
+                               which the last CRC symbol is decided
 0        [21:20]   RATE        Symbol rate, coded as ``CFG.RATE``
 0        others    0
 1        [15:0]    FREQ        Carrier offset removed from the burst,

@@ -58,7 +58,8 @@ module mtk_fll_timing #(
   localparam HIST_LSB = POWER_LSB + POWER_W;
   localparam HIST_W = 6 * X_W;
   localparam FLL_LSB = HIST_LSB + HIST_W;
-  localparam STATE_W = FLL_LSB + 2 * FLL_W;
+  localparam CLIP_BIT = FLL_LSB + 2 * FLL_W;
+  localparam STATE_W = CLIP_BIT + 1;
 
   // ==========================================================================
   // Slot sequence
@@ -188,6 +189,7 @@ module mtk_fll_timing #(
   wire [    X_W-1:0] hist2_q = state_reg[HIST_LSB+5*X_W+:X_W];
   wire [  FLL_W-1:0] fll_prev0 = state_reg[FLL_LSB+:FLL_W];
   wire [  FLL_W-1:0] fll_prev1 = state_reg[FLL_LSB+FLL_W+:FLL_W];
+  wire               clip_held = state_reg[CLIP_BIT];
 
   // ==========================================================================
   // FLL error and timing loop
@@ -253,9 +255,18 @@ module mtk_fll_timing #(
   );
 
   // ==========================================================================
+  // CLIP since the last output
+  // ==========================================================================
+  // A symbol carries the CLIP of every sample since the channel's previous
+  // output, because only one sample in four leaves the unit.
+  wire symbol_out = strobe || clear || reacquire;
+  wire clip_any = clip_held || clip_reg;
+
+  // ==========================================================================
   // Row write-back
   // ==========================================================================
   assign bank_wr_data = {
+    clip_any && !symbol_out,
     fll_prev0,
     correction,
     hist1_q,
@@ -331,14 +342,14 @@ module mtk_fll_timing #(
       m_valid_reg       <= 1'b0;
       symbol_strobe_reg <= 1'b0;
     end else begin
-      m_valid_reg       <= stage[LAST_STAGE-1] && (strobe || clear || reacquire);
+      m_valid_reg       <= stage[LAST_STAGE-1] && symbol_out;
       symbol_strobe_reg <= stage[LAST_STAGE-1] && strobe && !est_settle_reg;
     end
   end
 
   assign m_valid = m_valid_reg;
   assign m_tag   = tag_reg;
-  assign m_side  = {est_settle_reg, freq_reg, clip_reg, sq_reg, rssi_reg};
+  assign m_side  = {est_settle_reg, freq_reg, clip_any, sq_reg, rssi_reg};
   assign m_i     = symbol_strobe_reg ? symbol_i : {`MTK_SYM_W{1'b0}};
   assign m_q     = symbol_strobe_reg ? symbol_q : {`MTK_SYM_W{1'b0}};
 

@@ -321,7 +321,8 @@ module mtk_frame_sync #(
           index_next = {LEN_W{1'b0}};
           crc_next   = `MTK_CRC_INIT;
           inv_next   = hit_inverted_reg;
-          clip_next  = side_reg[`MTK_SIDE_CLIP];
+          // The CLIP of this symbol covers beats before sync found
+          clip_next  = 1'b0;
         end else if (search_timeout) begin
           state_next = ST_IDLE;
         end else if (state_reg == ST_IDLE) begin

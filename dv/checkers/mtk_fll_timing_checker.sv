@@ -8,6 +8,7 @@ module mtk_fll_timing_checker (
     input wire                   rst_n,
     input wire                   s_valid,
     input wire [ `MTK_TAG_W-1:0] s_tag,
+    input wire [`MTK_SIDE_W-1:0] s_side,
     input wire                   s_sq,
     input wire [`MTK_RSSI_W-1:0] s_rssi,
     input wire                   s_est_valid,
@@ -152,6 +153,50 @@ module mtk_fll_timing_checker (
     end
   end
 
+  // CLIP of an output is the OR over the channel's samples since its last
+  // output. Reset leaves the bank as it is, so a channel is checked only
+  // from its next clear on.
+  reg clip_held[CHANNELS];
+  reg clip_known[CHANNELS];
+  reg clip_expected;
+  reg clip_check;
+
+  always @(posedge clk) begin
+    integer channel;
+    if (!rst_n) begin
+      for (channel = 0; channel < CHANNELS; channel = channel + 1) begin
+        clip_held[channel]  = 1'b0;
+        clip_known[channel] = 1'b0;
+      end
+      clip_check = 1'b0;
+    end else begin
+      if (m_valid) begin
+        channel = m_tag[`MTK_TAG_CH];
+        a_clip_side :
+        assert (!clip_check || m_side[`MTK_SIDE_CLIP] == clip_expected)
+        else
+          $error(
+              "mtk_fll_timing: CLIP %0d on ch %0d, expected %0d at %0t",
+              m_side[`MTK_SIDE_CLIP],
+              channel,
+              clip_expected,
+              $time
+          );
+        clip_held[channel] = 1'b0;
+      end
+      if (s_valid) begin
+        channel = s_tag[`MTK_TAG_CH];
+        if (s_tag[`MTK_TAG_CLR]) begin
+          clip_held[channel]  = 1'b0;
+          clip_known[channel] = 1'b1;
+        end
+        clip_expected      = clip_held[channel] || s_side[`MTK_SIDE_CLIP];
+        clip_check         = clip_known[channel];
+        clip_held[channel] = clip_expected;
+      end
+    end
+  end
+
   // Nothing leaves or is written in the cycle after a reset cycle
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |=> !m_valid && !hist_pending && !bank_wr_en)
@@ -189,6 +234,7 @@ bind mtk_fll_timing mtk_fll_timing_checker u_fll_timing_checker (
     .rst_n         (rst_n),
     .s_valid       (s_valid),
     .s_tag         (s_tag),
+    .s_side        (s_side),
     .s_sq          (s_sq),
     .s_rssi        (s_rssi),
     .s_est_valid   (s_est_valid),

@@ -236,6 +236,7 @@ ENTRY_W = 18
 PHASE_W = 24
 KP = (7, 3)
 KI = (2, 0)
+CLIP_BIT = 9
 
 
 def saturate(value, width):
@@ -257,6 +258,7 @@ class Channel:
         self.power = 0
         self.mf = [0j, 0j, 0j]
         self.prev = [0, 0]
+        self.clip = 0
 
 
 def fll_correction(a, b, rate):
@@ -345,8 +347,12 @@ def model_sample(state, s):
         m_i = farrow([int(v.real) for v in history_mf], mu)
         m_q = farrow([int(v.imag) for v in history_mf], mu)
     m_valid = int(bool(strobe or s["clr"] or s["reacq"]))
-    side = ((s["side"] & ~0x1FF & ((1 << 26) - 1)) | (s["est_settle"] << 26)
-            | (s["sq"] << 8) | (s["rssi"] & 0xFF))
+
+    # CLIP of every sample since the last output
+    clip = state.clip | ((s["side"] >> CLIP_BIT) & 1)
+    state.clip = 0 if m_valid else clip
+    side = ((s["side"] & ~0x3FF & ((1 << 26) - 1)) | (clip << CLIP_BIT)
+            | (s["est_settle"] << 26) | (s["sq"] << 8) | (s["rssi"] & 0xFF))
     return m_valid, m_i, m_q, side, history
 
 
@@ -440,6 +446,10 @@ def exact_case(path, seed, channels, samples, random_share, tap_table):
                  est_settle=settle, est_freq=est_freq, est_theta=est_theta,
                  sq=int(rng.integers(2)), rssi=int(rng.integers(-128, 128)),
                  side=int(rng.integers(1 << 26)), **words)
+        # CLIP on one sample in 32, taken from side bits that the unit
+        # replaces, so that the OR over a symbol is not always set
+        if s["side"] & 0xF:
+            s["side"] &= ~(1 << CLIP_BIT)
         m_valid, m_i, m_q, m_side, history = model_sample(states[ch], s)
         sidx[ch] = (sidx[ch] + 1) % (1 << 16)
         fields = [s[name] for name in EXACT_FIELDS.split()[:20]]

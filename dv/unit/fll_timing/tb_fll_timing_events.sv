@@ -89,16 +89,27 @@ module tb_fll_timing_events #(
   } sample_t;
 
   sample_t pending[$];
+  reg clip_held[NUM_CHANNELS];
   integer restarts_in = 0;
   integer restarts_out = 0;
   integer plain_in = 0;
   integer plain_out = 0;
+  integer clipped_out = 0;
 
+  // CLIP of an output: every sample of the channel since its last output
   always @(posedge clk) begin
     sample_t head;
     reg      due_now;
+    integer  channel;
     due_now = (pending.size() > 0) && (pending[0].due == cycle);
-    if (due_now) head = pending.pop_front();
+    if (due_now) begin
+      head = pending.pop_front();
+      channel = head.tag[`MTK_TAG_CH];
+      if (head.tag[`MTK_TAG_CLR]) clip_held[channel] = 1'b0;
+      head.side[`MTK_SIDE_CLIP] = head.side[`MTK_SIDE_CLIP] || clip_held[channel];
+      clip_held[channel] = m_valid ? 1'b0 : head.side[`MTK_SIDE_CLIP];
+      if (m_valid && head.side[`MTK_SIDE_CLIP]) clipped_out = clipped_out + 1;
+    end
     if (m_valid && !due_now) begin
       errors = errors + 1;
       $error("seed %0d cycle %0d: output not %0d cycles after a sample", seed, cycle, LATENCY);
@@ -109,7 +120,8 @@ module tb_fll_timing_events #(
     end else if (m_valid) begin
       if (m_tag !== head.tag || m_side !== head.side) begin
         errors = errors + 1;
-        $error("seed %0d cycle %0d: tag or side not handed on", seed, cycle);
+        $error("seed %0d cycle %0d: tag or side not handed on, side %h expected %h", seed, cycle,
+               m_side, head.side);
       end
       if (head.restart) begin
         restarts_out = restarts_out + 1;
@@ -185,7 +197,9 @@ module tb_fll_timing_events #(
       sidx[ch] = sidx[ch] + 1;
 
       s_tag  <= tag;
+      // CLIP on one sample in eight
       s_side <= $urandom;
+      s_side[`MTK_SIDE_CLIP] <= ($urandom % 8 == 0);
       for (k = 0; k < 6; k = k + 1) s_in[k] <= level();
       s_sq <= $urandom;
       s_rssi <= $urandom;
@@ -211,8 +225,8 @@ module tb_fll_timing_events #(
     end
     repeat (LATENCY + 4) @(posedge clk);
 
-    $display("%0d clears or reacquires in, %0d out, %0d other samples, %0d strobes", restarts_in,
-             restarts_out, plain_in, plain_out);
+    $display("%0d clears or reacquires in, %0d out, %0d other samples, %0d strobes, %0d with CLIP",
+             restarts_in, restarts_out, plain_in, plain_out, clipped_out);
     if (pending.size() != 0) begin
       errors = errors + 1;
       $error("seed %0d: %0d samples without a due cycle", seed, pending.size());
@@ -226,6 +240,10 @@ module tb_fll_timing_events #(
     if (plain_out < plain_in / 16 || plain_out > plain_in / 2) begin
       errors = errors + 1;
       $error("seed %0d: %0d strobes in %0d samples", seed, plain_out, plain_in);
+    end
+    if (clipped_out == 0 || clipped_out == restarts_out + plain_out) begin
+      errors = errors + 1;
+      $error("seed %0d: CLIP on %0d of %0d outputs", seed, clipped_out, restarts_out + plain_out);
     end
     if (errors != 0) $fatal(1, "tb_fll_timing_events: %0d errors", errors);
     $display("TEST PASSED");

@@ -107,6 +107,7 @@ module tb_fll_timing_exact #(
   integer outputs = 0;
   integer strobes = 0;
   integer settled = 0;
+  integer clipped = 0;
 
   always @(posedge clk) begin
     expect_t head;
@@ -125,6 +126,7 @@ module tb_fll_timing_exact #(
         outputs = outputs + 1;
         if (head.symbol_i != 0 || head.symbol_q != 0) strobes = strobes + 1;
         if (head.side[`MTK_SIDE_SETTLE]) settled = settled + 1;
+        if (head.side[`MTK_SIDE_CLIP]) clipped = clipped + 1;
         if (m_tag !== head.tag || m_side !== head.side || m_i !== head.symbol_i ||
             m_q !== head.symbol_q) begin
           errors = errors + 1;
@@ -272,15 +274,16 @@ module tb_fll_timing_exact #(
     $fclose(file);
     repeat (LATENCY + 4) @(posedge clk);
 
-    $display("%0d samples, %0d outputs, %0d nonzero symbols, %0d with SETTLE", number, outputs,
-             strobes, settled);
+    $display("%0d samples, %0d outputs, %0d nonzero symbols, %0d with SETTLE, %0d with CLIP",
+             number, outputs, strobes, settled, clipped);
     if (pending.size() != 0) begin
       errors = errors + 1;
       $error("seed %0d: %0d samples without their output cycle", seed, pending.size());
     end
-    if (strobes < MIN_STROBES || settled == 0) begin
+    if (strobes < MIN_STROBES || settled == 0 || clipped == 0 || clipped == outputs) begin
       errors = errors + 1;
-      $error("seed %0d: only %0d symbols and %0d SETTLE outputs compared", seed, strobes, settled);
+      $error("seed %0d: only %0d symbols, %0d SETTLE and %0d CLIP outputs of %0d compared", seed,
+             strobes, settled, clipped, outputs);
     end
     if (errors != 0) $fatal(1, "tb_fll_timing_exact: %0d errors", errors);
     $display("TEST PASSED");

@@ -496,12 +496,13 @@ module tb_frame_sync;
       random_payload(payload, 5 * ch);
       add_idle(ch, 2, 1'b0);
       add_frame(ch, payload, ch >= 2, 1'b1, 5 * ch, 0, 0, sync_at);
-      // clipping before the sync word is not flagged, from it on it is
+      // clipping up to sync found is not flagged, after it up to the last
+      // CRC bit it is
       if (ch == 0) stream[ch][sync_at-1].clip = 1'b1;
-      if (ch == 1) stream[ch][sync_at+12].clip = 1'b1;
+      if (ch == 1) stream[ch][sync_at+1].clip = 1'b1;
       if (ch == 2) stream[ch][sync_at].clip = 1'b1;
       if (ch == 3) stream[ch][sync_at+8+8*5*ch+16].clip = 1'b1;
-      if (ch >= 1) stream[ch][sync_at+8+8*5*ch+16].rec_flags |= 4;
+      if (ch == 1 || ch == 3) stream[ch][sync_at+8+8*5*ch+16].rec_flags |= 4;
       add_idle(ch, 4, 1'b0);
     end
     run_streams();
