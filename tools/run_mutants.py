@@ -109,6 +109,16 @@ def run(row, build, timeout):
         return row, "KILLED", caught[0].split()[1]
     if failed:
         return row, "TIMEOUT", failed[0].split()[1]
+
+    # A waiver that rests on a proof holds only while the proof does
+    if os.path.exists(os.path.join(ROOT, "dv", "mutants", "equiv",
+                                   row["id"] + ".ys")):
+        proof = subprocess.run([sys.executable,
+                                "dv/mutants/prove_equivalent.py", row["id"],
+                                "--build", os.path.relpath(folder, ROOT)],
+                               cwd=ROOT, capture_output=True, text=True)
+        if proof.returncode != 0:
+            return row, "SURVIVED", "equivalence proof fails"
     return row, "SURVIVED", ""
 
 
@@ -164,7 +174,7 @@ def main():
                       f"{broken[row['tests']]}", flush=True)
         for job in concurrent.futures.as_completed(jobs):
             row, verdict, detail = job.result()
-            if verdict == "KILLED" or (verdict == "SURVIVED"
+            if verdict == "KILLED" or (verdict == "SURVIVED" and not detail
                                        and row["id"] in waived):
                 passed += 1
                 note = "waived: " + waived[row["id"]] \
