@@ -460,7 +460,7 @@ IDLE     Estimate given and settled, or TRACK seen         0
 In WAIT every sample updates the sums and increments a count that saturates
 at 31. After the update the sums are coherent when all of
 
-    count >= 24 (``EST_COUNT``),   P >= 256 (``EST_POWER``),
+    count >= 24 (``EST_COUNT``),   P >= 256 (``EST_POWER``),   h = 0,
     16 mag(C4) > c P,   16 mag(C16) > c P   (``EST_COHERENCE``),
 
 and at 9.6 kbaud also 16 mag(T) > 4 P (``EST_LINE``), hold, with c = 9 at
@@ -474,12 +474,30 @@ below the level at which the AGC holds noise (P near 2^17). It keeps a
 channel whose input has fallen silent, as after a noise-free burst, from
 passing on the residues that floor() leaves in the sums (components of up to
 15 while P decays to 15), and the strict comparisons keep a channel of
-zero samples (P = 0) from passing. A coherent sample moves the channel to
-SOLVE. The next three samples of the channel compute the angles from the held
-sums, and the third of them carries the estimate (``m_est_valid``) and moves
-the channel to SETTLE. SETTLE covers the following ``EST_SETTLE`` samples and
-is followed by IDLE. The sample that carries the estimate is not counted in
-SETTLE.
+zero samples (P = 0) from passing.
+
+The AGC holds its largest gain on silence, so ahead of a noise-free burst it
+raises the leading tail of the RRC pulses to about the level of the burst.
+The tail is nonzero for as long as the transmitter's pulse extends before
+its centre, 12 symbols in the test stimulus. It rings near the band edge,
+0.125 Rs beyond the preamble tones, and is coherent enough to pass the
+tests, so an estimate taken on it is 0.125 Rs off. The hold h, in symbols,
+keeps the estimate off the tail. After the update of a sample in WAIT, h is
+set to 16 (``EST_HOLD``) when the count is at least ``EST_COUNT`` and P is
+below ``EST_POWER``. Otherwise it is decremented, down to zero, on every
+sample whose SIDX modulo 4 is zero. A clear, and a REACQ that restarts the
+channel, set h to zero. With noise ahead of the burst P stays above the
+floor and h at zero, so the landing of section 10.1 is not delayed. After
+silence the estimate waits 16 symbols from the rise of P, which covers the
+tail and lets the preamble take over the sums, and it leaves about 9
+symbols into the preamble. h is kept in the step field of the row, which is
+not otherwise used in WAIT.
+
+A coherent sample moves the channel to SOLVE. The next three samples of the
+channel compute the angles from the held sums, and the third of them carries
+the estimate (``m_est_valid``) and moves the channel to SETTLE. SETTLE
+covers the following ``EST_SETTLE`` samples and is followed by IDLE. The
+sample that carries the estimate is not counted in SETTLE.
 
 ``EST_SETTLE`` is 21 at 9.6 kbaud and 22 at 4.8 and 2.4 kbaud, so SETTLE
 ends at the first sample whose symbol strobe uses only matched-filter outputs
@@ -592,7 +610,8 @@ Offset u                   23     2^-20 Rs units
 Estimate E                 21     1/16 frequency-word LSB
 Timing phase theta0        24     2^-24 symbol
 Row of the freq bank       227    C1, C4, C16, T (192), P (23), count (5),
-                                  state (2), SOLVE and SETTLE step (5)
+                                  state (2), SOLVE and SETTLE step or
+                                  h (5)
 =========================  =====  ============================================
 
 The row is 189 bits shorter than that of the windowed estimator it replaces,
@@ -1322,6 +1341,8 @@ Parameter           Value            Meaning
                                      4-sps sample
 ``EST_COUNT``       24               Samples in WAIT before an estimate
 ``EST_POWER``       256              Smallest P of an estimate
+``EST_HOLD``        16               Symbols without an estimate after P
+                                     rises from below ``EST_POWER``
 ``EST_COHERENCE``   9/16, 12/16      Smallest abs(C4) and abs(C16) over P,
                                      4.8 and 2.4 kbaud, and 9.6 kbaud
 ``EST_LINE``        4/16             Smallest abs(T) over P at 9.6 kbaud,

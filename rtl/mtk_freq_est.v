@@ -81,6 +81,7 @@ module mtk_freq_est #(
   localparam [COUNT_W-1:0] COUNT_MAX = 5'd31;
   localparam [COUNT_W-1:0] EST_COUNT = 5'd24;
   localparam POWER_FLOOR_SHIFT = 8;
+  localparam [STEP_W-1:0] EST_HOLD = 5'd16;
   localparam [STEP_W-1:0] SOLVE_LAST = 5'd2;
   localparam [STEP_W-1:0] SETTLE_LAST_9K6 = `MTK_EST_SETTLE_9K6 - 1;
   localparam [STEP_W-1:0] SETTLE_LAST_4K8 = `MTK_EST_SETTLE_4K8 - 1;
@@ -414,6 +415,11 @@ module mtk_freq_est #(
   wire [STEP_W-1:0] settle_last = (rate_reg == `MTK_RATE_4K8) ? SETTLE_LAST_4K8 :
       (rate_reg == `MTK_RATE_2K4) ? SETTLE_LAST_2K4 : SETTLE_LAST_9K6;
 
+  // In WAIT the step field holds the symbols left of the hold after silence
+  wire quiet = count_next_reg >= EST_COUNT && !power_floor_reg;
+  wire [STEP_W-1:0] hold_next = quiet ? EST_HOLD :
+      (step_reg != 5'd0 && phase_reg == 2'd0) ? step_reg - 1'b1 : step_reg;
+
   reg [STATE_W-1:0] state_next;
   reg [STEP_W-1:0] step_next;
 
@@ -422,8 +428,9 @@ module mtk_freq_est #(
     step_next  = {STEP_W{1'b0}};
     case (state_reg)
       STATE_WAIT: begin
-        if (count_next_reg >= EST_COUNT && power_floor_reg && coherent_c4_reg && coherent_c16_reg &&
-            (coherent_reg || !narrow_reg)) begin
+        step_next = hold_next;
+        if (count_next_reg >= EST_COUNT && power_floor_reg && hold_next == 5'd0 &&
+            coherent_c4_reg && coherent_c16_reg && (coherent_reg || !narrow_reg)) begin
           state_next = STATE_SOLVE;
         end
       end

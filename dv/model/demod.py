@@ -48,6 +48,7 @@ GAINS = dict(
 # any level.
 SLIDING = dict(
     leak=2.0 ** -4, leak_c1=2.0 ** -4, coherence_c4=9 / 16, coherence_c16=9 / 16, min_count=24,
+    min_power=256 / 16, hold=16,
     coherence_band=12 / 16, coherence_t=4 / 16,
     settle={1: 21, 2: 22, 4: 22}, squelch_leak=2.0 ** -6,
 )
@@ -213,6 +214,7 @@ class Demodulator:
         self.est_position = zeros(int)
         self.est_sums = np.zeros((count, 6), dtype=complex)
         self.est_count = zeros(int)
+        self.est_hold = zeros(int)
         self.est_settle = zeros(int)
         self.previous_sq = zeros(bool)
         self.settling = zeros(bool)
@@ -270,6 +272,7 @@ class Demodulator:
         self.est_position[restart] = 0
         self.est_sums[restart] = 0.0
         self.est_count[restart] = 0
+        self.est_hold[restart] = 0
         self.est_settle[mask] = 0
         self.settling[mask] = False
 
@@ -429,6 +432,13 @@ class Demodulator:
         self.est_sums[waiting] += (terms[waiting] - self.est_sums[waiting]) * leak
         self.est_count[waiting] = np.minimum(self.est_count[waiting] + 1, 255)
 
+        # Hold after silence. The AGC raises the leading tail of a burst to
+        # full level, and the tail rings at the band edge.
+        quiet = waiting & (self.est_count >= s["min_count"]) & (self.est_sums[:, 3].real < s["min_power"])
+        self.est_hold[quiet] = s["hold"]
+        ticking = waiting & ~quiet & (self.est_hold > 0) & (self.index % 4 == 0)
+        self.est_hold[ticking] -= 1
+
         # The angles take three more samples, with the sums held, and the
         # estimate leaves with the third.
         sums = self.est_sums
@@ -436,7 +446,8 @@ class Demodulator:
         if self.decimation == 1 and self.o["band_limit"]:
             c4 = c16 = s["coherence_band"]
             t = s["coherence_t"]
-        coherent = (waiting & (self.est_count >= s["min_count"])
+        coherent = (waiting & (self.est_count >= s["min_count"]) & (self.est_hold == 0)
+                    & (sums[:, 3].real >= s["min_power"])
                     & (magnitude(sums[:, 1]) >= c4 * sums[:, 3].real)
                     & (magnitude(sums[:, 2]) >= c16 * sums[:, 3].real)
                     & (magnitude(sums[:, 4]) >= t * sums[:, 3].real))

@@ -47,6 +47,7 @@ POWER_W = 23
 COUNT_MAX = 31
 EST_COUNT = 24
 EST_POWER = 256
+EST_HOLD = 16
 COHERENCE_NUM = {0: 12, 1: 9, 2: 9}
 COHERENCE_DEN = 16
 LINE_NUM = 4
@@ -219,6 +220,7 @@ class Estimator:
         self.state = WAIT
         self.count = 0
         self.step = 0
+        self.hold = 0
         self.zero()
 
     def zero(self):
@@ -235,12 +237,17 @@ class Estimator:
             self.state = WAIT
             self.count = 0
             self.step = 0
+            self.hold = 0
             self.zero()
         if flags & TRACK:
             self.state = IDLE
 
         if self.state == WAIT:
             self.update(sidx, x, lag1, lag4, lag16)
+            if self.count >= EST_COUNT and self.p < EST_POWER:
+                self.hold = EST_HOLD
+            elif self.hold > 0 and sidx % 4 == 0:
+                self.hold -= 1
             if self.coherent(rate):
                 self.state = SOLVE
                 self.step = 0
@@ -280,7 +287,7 @@ class Estimator:
     def coherent(self, rate):
         limit = COHERENCE_NUM[rate] * self.p
         line = rate != 0 or COHERENCE_DEN * mag(self.t) > LINE_NUM * self.p
-        return (self.count >= EST_COUNT and self.p >= EST_POWER
+        return (self.count >= EST_COUNT and self.p >= EST_POWER and self.hold == 0
                 and COHERENCE_DEN * mag(self.c4) > limit
                 and COHERENCE_DEN * mag(self.c16) > limit and line)
 
