@@ -3,7 +3,8 @@
 # prove_equivalent.py : equivalence proof of a surviving mutant
 # ============================================================================
 """Copies the RTL as gold, applies one row of mutants.tsv to a second copy as
-gate and runs the row's Yosys proof from dv/mutants/equiv."""
+gate and runs the row's proof from dv/mutants/equiv, an eqy configuration or
+a Yosys script."""
 
 import argparse
 import os
@@ -25,8 +26,10 @@ def main():
 
     rows = [row for row in run_mutants.load(run_mutants.TABLE)
             if row["id"] == args.mutant]
-    script = os.path.join(ROOT, "dv", "mutants", "equiv", args.mutant + ".ys")
-    if not rows or not os.path.exists(script):
+    scripts = [name for name in (args.mutant + ".ys", args.mutant + ".eqy")
+               if os.path.exists(os.path.join(ROOT, "dv", "mutants", "equiv",
+                                              name))]
+    if not rows or not scripts:
         print(f"{args.mutant}: no row or no proof script")
         return 1
 
@@ -42,10 +45,17 @@ def main():
         print(f"{args.mutant}: line not found")
         return 1
 
-    for name in (args.mutant + ".ys", args.mutant + ".blacklist"):
-        shutil.copy(os.path.join(ROOT, "dv", "mutants", "equiv", name), folder)
-    result = subprocess.run(["yosys", "-q", "-l", "proof.log", "-s",
-                             args.mutant + ".ys"], cwd=folder)
+    for name in os.listdir(os.path.join(ROOT, "dv", "mutants", "equiv")):
+        if name.startswith(args.mutant + "."):
+            shutil.copy(os.path.join(ROOT, "dv", "mutants", "equiv", name),
+                        folder)
+    if scripts[0].endswith(".eqy"):
+        command = ["eqy", "-f", "-j", "2", scripts[0]]
+    else:
+        command = ["yosys", "-q", "-l", "proof.log", "-s", scripts[0]]
+    with open(os.path.join(folder, "proof.out"), "w") as handle:
+        result = subprocess.run(command, cwd=folder, stdout=handle,
+                                stderr=subprocess.STDOUT)
     print(f"{args.mutant}: " + ("equivalent" if result.returncode == 0
                                 else "not proved"))
     return result.returncode
