@@ -93,6 +93,7 @@ module tb_gate_reset;
   initial begin
     logic [31:0] id;
     int          wait_cycles;
+    logic        ready_seen;
 
     // Inputs idle, every register and RAM of the netlist unknown
     rst_n         = 1'b0;
@@ -126,13 +127,17 @@ module tb_gate_reset;
     wait_cycles = 0;
     do begin
       @(posedge clk);
-      check_known("register read");
+      #1 check_known("register read");
       wait_cycles++;
     end while (s_apb_pready !== 1'b1 && wait_cycles < 16);
-    id = s_apb_prdata;
+
+    // The transfer completes at the next edge, with PREADY sampled high
+    id         = s_apb_prdata;
+    ready_seen = s_apb_pready;
+    @(posedge clk);
     #1 s_apb_psel = 1'b0;
     s_apb_penable = 1'b0;
-    if (s_apb_pready !== 1'b1) begin
+    if (ready_seen !== 1'b1) begin
       errors++;
       $error("register read not completed in %0d cycles", wait_cycles);
     end else if (id !== ID_VALUE) begin
