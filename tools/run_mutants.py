@@ -111,8 +111,9 @@ def run(row, build, timeout):
         return row, "TIMEOUT", failed[0].split()[1]
 
     # A waiver that rests on a proof holds only while the proof does
-    if os.path.exists(os.path.join(ROOT, "dv", "mutants", "equiv",
-                                   row["id"] + ".ys")):
+    proofs = os.path.join(ROOT, "dv", "mutants", "equiv")
+    if any(os.path.exists(os.path.join(proofs, row["id"] + suffix))
+           for suffix in (".ys", ".eqy")):
         proof = subprocess.run([sys.executable,
                                 "dv/mutants/prove_equivalent.py", row["id"],
                                 "--build", os.path.relpath(folder, ROOT)],
