@@ -14,8 +14,11 @@ the simulator counts neither. ``make coverage`` runs
 ``dv/coverage/run_coverage.py``, which builds every testbench it needs once
 per top module and parameter set, runs the chosen tests into one coverage
 data file each, merges the files with ``verilator_coverage`` and computes the
-figures from the merged file. Build, run data and annotated sources are
-written under ``build/coverage/``.
+figures from the merged file. Builds, run folders, the merged data, the
+annotated sources and the list of uncovered lines are written under
+``build/coverage/`` unless ``--build`` names another folder. ``--jobs`` sets
+the number of parallel runs, by default the cores the process may use, and
+``--only`` selects tests by a pattern for trials.
 
 Every testbench is built from its own file list with the options below.
 
@@ -30,9 +33,13 @@ Option                         Purpose
                                arm of ``if``, ``case`` and ``?:``
 ``--coverage-user``            Cover properties of the checkers
 ``--timescale 1ns/1ps``        Timescale of the files that declare none
+``-MAKEFLAGS OPT_FAST=-O1``    C++ model compiled at ``-O1``. The top-level
+                               model takes over ten minutes at the default
+                               ``-Os`` and about a minute at ``-O1``, and
+                               runs at the same speed
 ``coverage_waivers.vlt``       Lint waivers of section 3
 ``-j 2`` (``-j 4`` at top)     Build jobs, with builds run side by side on
-                               half the cores that ``nproc`` reports
+                               half of the ``--jobs`` count
 =============================  ==============================================
 
 The figures are counted as follows.
@@ -45,54 +52,105 @@ The figures are counted as follows.
 * A branch is one arm of an ``if``/``else`` in procedural code or of a
   conditional operator anywhere, taken at its source position and summed
   over instances and tests.
-* Continuous assignments carry no line point in Verilator, so
-  ``mtk_crc16.v`` and ``mtk_rx_top.v``, which hold only plain assignments
-  and instances, have no figure. Toggle coverage is not measured.
+* Continuous assignments carry no line point in Verilator, so files that
+  hold only plain assignments and instances (``mtk_crc16.v``,
+  ``mtk_rx_top.v``, ``mtk_pll_recip_table.v``) have no figure. Toggle
+  coverage is not measured.
+* The files are summed into the units of the table below, which is also the
+  order of the report.
+
+The units of the report and their files are listed below.
+
+=========================  ===================================================
+Unit                       Files
+=========================  ===================================================
+Input scheduler            ``mtk_input_sched.v``
+Context engine             ``mtk_ctx_engine.v``, ``mtk_ctx_bank.v``,
+                           ``mtk_sram_1p.v``, ``mtk_sram_2p.v``
+AGC                        ``mtk_agc.v``
+Burst detector             ``mtk_burst_det.v``
+Derotator and decimator    ``mtk_derotator.v``, ``mtk_decimator.v``,
+                           ``mtk_sine_table.v``, ``mtk_mult.v``
+Filter array               ``mtk_filter_array.v``, ``mtk_filter_line.v``,
+                           ``mtk_filter_mac.v``, ``mtk_filter_clip.v``,
+                           ``mtk_filter_coeffs.v``
+Carrier estimator          ``mtk_freq_est.v``, ``mtk_freq_cordic.v``
+FLL and timing recovery    ``mtk_fll_timing.v``, ``mtk_timing_loop.v``,
+                           ``mtk_farrow.v``, ``mtk_timing_sincos.v``
+Decision-feedback PLL      ``mtk_dd_pll.v``, ``mtk_pll_log_table.v``,
+                           ``mtk_pll_recip_table.v``
+Frame synchronizer         ``mtk_frame_sync.v``, ``mtk_sync_search.v``,
+                           ``mtk_crc16.v``
+Frame output               ``mtk_frame_out.v``, ``mtk_frame_queue.v``,
+                           ``mtk_axis_reader.v``
+Registers                  ``mtk_regs.v``, ``mtk_regs_store.v``
+Top level                  ``mtk_rx_top.v``
+=========================  ===================================================
+
+An RTL file that belongs to no unit fails the run, so a new file must be
+given its unit here and in the script.
+
+The frame cover points of the Mintaka-RX top-level testplan, section 5, are
+counted from the frames that the scoreboard received (``received.txt`` of
+every passed top-level test) and binned as the frame covergroup bins them,
+27 bins in all. The covergroup itself is not used, because under Verilator it
+counts no 9.6 kbaud frame in runs made mostly of them. The protocol cover
+points are the cover properties of the bound checkers and are counted from
+the coverage data.
 
 A test that fails, or does not write its data, fails the run unless it is
-in the known-issues list, and a failed test adds no coverage. The script
-exits with 1 when a build, a run or the figures fail, and with 0 otherwise.
-Its last lines state whether the 90 % target of lines and branches is MET or
-MISSED, and give both totals. A miss does not change the exit code.
+in the known-issues list, and a failed test adds no coverage, nor frames. The
+script exits with 1 when a build, a run, the figures or the frame bins fail,
+or an exclusion matches no point or matches a point that was reached, and
+with 0 otherwise. Its last lines state whether the 90 % target of lines and
+branches is MET or MISSED, and give both totals. A miss does not change the
+exit code.
 
 2 Test set
 ==========
 
-Every unit test list runs in full, because each unit testbench reaches the
-corners of its own unit. Of the top-level list, every directed test runs, and
-nine stimulus tests are chosen to reach the frame, error and reset paths of
-the whole design in the run-time budget of 15 minutes on eight cores.
+Every unit test runs, because each unit testbench reaches the corners of its
+own unit. Of the top-level list, every test without a result check runs,
+which includes the register and counter tests that play a generated stream.
+Of the tests checked against the model, thirteen are chosen to reach the
+frame, error, slip, clip and reset paths of the whole design, and every frame
+bin of the testplan. ``header_inverted`` brings the 4.8 and 2.4 kbaud frames
+of both polarities, and ``clean_all128`` the channels above 63. The set must
+complete in about ten minutes on the cores that ``make ci`` gives it.
 
 The tests run are listed below.
 
 =========================  =====  ======  ====================================
 Test list                  Tests  Builds  Selection
 =========================  =====  ======  ====================================
-Top level, directed        14     3       All, at 128, 32 and 8 channels
-Top level, stimulus        9      1       ``smoke``, ``smoke_backpressure``,
+Top level, no result       33     3       All, at 128, 32 and 8 channels
+check
+Top level, result check    13     (1)     ``smoke``, ``smoke_backpressure``,
                                           ``crc_error``, ``bad_length``,
                                           ``clear_midframe``, ``rate_change``,
                                           ``inverted``,
                                           ``reset_midtraffic_bp``,
-                                          ``impulse_preamble``
-Units                      128    37      All
+                                          ``impulse_preamble``,
+                                          ``slip_ramp``, ``header_clip``,
+                                          ``header_inverted``,
+                                          ``clean_all128``
+Units                      150    44      All
 =========================  =====  ======  ====================================
 
-The other top-level stimulus tests are left out. The error-rate,
-acquisition, isolation and noise-only tests exercise the same logic as the
-chosen ones with longer inputs, and a single noise-only run takes more than
-nine minutes under Verilator. The isolation comparisons are not simulations.
-The cover properties of the checkers are counted and reported for
-information. The frame covergroup is not, because under Verilator its bins
-disagree with the frames delivered (no 9.6 kbaud frame is counted in runs
-made mostly of them), so the test plan's cover points are taken from the
-simulator.
+The other 36 tests with a result check are left out. The error-rate,
+acquisition, isolation, squelch and noise-only tests exercise the same logic
+as the chosen ones with longer inputs, and a single noise-only run takes more
+than nine minutes under Verilator. The isolation comparisons are not
+simulations. No unit test and no top-level test without a result check is
+left out. A test can be left out for its run time by naming it, with the
+reason, in the script's ``LEFT_OUT`` table, and the run then prints it.
 
 3 Testbench changes for Verilator
 =================================
 
 The testbenches needed the changes below to build and run under Verilator.
-Each keeps the check as it was.
+Each keeps the check as it was. The last is not yet made in the testbench
+itself.
 
 ============================  ================================================
 Testbench                     Change
@@ -108,6 +166,12 @@ Context engine checker        The frame properties take ``$past`` of the
                               full cause expression instead of a
                               generate-local wire, which Verilator sampled
                               late and so failed correct designs
+Overrun-clear test of the     Two declarations follow the first statement
+directed tests                of a ``begin`` block, which Verilator rejects.
+                              The figures of section 5 were measured with
+                              them moved to the top of the block, and the
+                              three top-level builds fail until the
+                              testbench is changed
 ============================  ================================================
 
 The waivers of ``dv/coverage/coverage_waivers.vlt`` are listed below. They
@@ -119,6 +183,11 @@ Warning                    Files                       Reason
 WIDTHEXPAND, WIDTHTRUNC,   Testbenches and checkers    Implicit widths and
 REALCVT, IMPLICITSTATIC                                conversions that the
                                                        simulator accepts
+PINMISSING                 Unit testbenches            Outputs a testbench
+                                                       does not use, such as
+                                                       the filter array's
+                                                       lagged samples in the
+                                                       FLL and timing tests
 TICKCOUNT                  Checkers                    Long ``$past`` delays
                                                        cost run time only
 MULTIDRIVEN                Context bank test           Requests driven from
@@ -133,50 +202,98 @@ WIDTHEXPAND                ``mtk_frame_sync.v``,       Channel number
 ============
 
 Exclusions are listed in ``dv/coverage/exclusions.txt``, one a line with the
-file, a line range or a pattern of the source text, and the reason. Only
-points that cannot be reached by design are excluded, and the run fails when
-an exclusion matches no point. The exclusion in force is listed below.
+file, the points and the reason. The points are given by a line range, a
+pattern of the source text, or a pair of patterns that bound a range of
+lines, and ``arm=then`` or ``arm=else`` restricts them to one arm of the
+branches on those lines. Patterns are used, so that an exclusion follows its
+code when lines move. Only points that cannot be reached by design are
+excluded. The run fails when an exclusion matches no point, or when one of
+its points was reached, because either means that the code has changed
+under it.
 
-==========================  ====================  ===========================
-File                        Point                 Reason
-==========================  ====================  ===========================
-``mtk_pll_log_table.v``     ``default`` arm of    The case lists all 64
-                            the table             values of the 6-bit
-                                                  mantissa
-==========================  ====================  ===========================
+The exclusions in force are listed below.
 
-The ``default`` arms and zero centre taps of the coefficient table
-(``mtk_filter_coeffs.v``), the ``default`` arm of the timing sine table and
-the ``default`` state of the frame synchronizer are not excluded. They would
-be reached only if the MAC schedule, the interpolator phase or the state
-register left their legal values, which has not been shown to be impossible.
+=========================  ========================  ==========================
+File                       Points                    Reason
+=========================  ========================  ==========================
+``mtk_pll_log_table.v``    ``default`` arm of the    The case lists all 64
+                           table                     values of the 6-bit
+                                                     mantissa
+``mtk_timing_sincos.v``    ``default`` arm of the    The index is a 6-bit
+                           table                     angle or 64 minus it, so
+                                                     it never exceeds 64
+``mtk_mult.v``             Body of ``row_offset``    The function only sets
+                                                     the ``OFFSET`` constant
+                                                     during elaboration
+``mtk_burst_det.v``        Both limits of the RSSI   The sum lies between
+                           saturation                -127 and +45 dB for every
+                                                     gain code, average and
+                                                     rate
+                                                     (leading one at most 24,
+                                                     gain exponent field at
+                                                     most 15)
+``mtk_dd_pll.v``           Both limits of the EVM    The deviation lies
+                           sample ``evm_re``         between -65535 and
+                                                     +32768, because
+                                                     \|Re y\| is at most 32768
+                                                     and the amplitude's
+                                                     integer part at most
+                                                     65535
+``mtk_filter_coeffs.v``    Every ``default`` arm     The issue counter runs
+                                                     from 0 to 13 and
+                                                     restarts, so the lanes
+                                                     read filter codes 0 to 4
+                                                     at taps 0 to 16 only
+``mtk_filter_coeffs.v``    Tap 16 of narrow b and    The zero centre tap of
+                           wide b                    the odd filters. Their
+                                                     runs end at taps 15 and
+                                                     12
+=========================  ========================  ==========================
+
+The ``default`` state of the frame synchronizer and the saturation arms of
+the PLL other than the EVM sample are not excluded. The state is read from
+the bank, whose rows are not initialized at power-up, and the PLL limits
+depend on the loop's averages rather than on word lengths alone, so neither
+has been shown to be unreachable.
 
 5 Results
 =========
 
-The figures below were measured with ``make coverage`` and are grouped by
-unit. Both totals meet the 90 % target. The run took 621 s on eight cores
-that were shared with other jobs, and it exited with 1 because of the PLL
-test named in section 6.
+The figures below were measured with ``make coverage`` on commit
+``e47bb81``, with the testbench change of section 3, and are grouped by
+unit. Both totals meet the 90 % target. The run took 736 s on four cores of
+a machine shared with other jobs, and 42 minutes of processor time, so about
+six minutes are expected on the eight cores of ``make ci``. It exited with 1
+because of the context engine test named in section 6.
 
-=======================  ============  =======  ==========  ==========
-Unit                     Lines         Lines %  Branches    Branches %
-=======================  ============  =======  ==========  ==========
-Input scheduler          21 of 21      100.0    46 of 46    100.0
-Context engine           49 of 49      100.0    78 of 78    100.0
-AGC and burst detector   85 of 85      100.0    54 of 54    100.0
-Filter array             123 of 131    93.9     55 of 56    98.2
-FLL and timing recovery  600 of 610    98.4     250 of 254  98.4
-Decision-feedback PLL    110 of 110    100.0    95 of 104   91.3
-Frame synchronizer       43 of 45      95.6     74 of 74    100.0
-Output and registers     125 of 125    100.0    148 of 148  100.0
-Top level                none          none     none        none
-Total                    1156 of 1176  98.3     800 of 814  98.3
-=======================  ============  =======  ==========  ==========
+The figures per unit are listed below.
 
-The cover properties of the checkers were hit at 15 of 18 points. The three
-missed are the APB access and the AXI4-Stream transfer in the first cycle
-after reset, and the AXI4-Stream beat offered during reset.
+=========================  ============  =======  ==========  ==========
+Unit                       Lines         Lines %  Branches    Branches %
+=========================  ============  =======  ==========  ==========
+Input scheduler            10 of 10      100.0    22 of 22    100.0
+Context engine             45 of 45      100.0    78 of 78    100.0
+AGC                        66 of 66      100.0    52 of 52    100.0
+Burst detector             51 of 51      100.0    36 of 36    100.0
+Derotator and decimator    326 of 326    100.0    68 of 68    100.0
+Filter array               119 of 119    100.0    74 of 74    100.0
+Carrier estimator          117 of 117    100.0    128 of 128  100.0
+FLL and timing recovery    207 of 211    98.1     102 of 106  96.2
+Decision-feedback PLL      131 of 131    100.0    153 of 156  98.1
+Frame synchronizer         43 of 45      95.6     74 of 74    100.0
+Frame output               62 of 62      100.0    72 of 72    100.0
+Registers                  97 of 97      100.0    128 of 128  100.0
+Top level                  none          none     none        none
+Total                      1274 of 1280  99.5     987 of 994  99.3
+=========================  ============  =======  ==========  ==========
+
+Of the 196 tests, 194 passed. ``cnt_abort_slip`` failed as in the
+known-issues list, and ``random_128ch`` of the context engine failed (see
+section 6). All 27 frame bins were hit, over 231 frames of the passed
+top-level tests. The cover properties of the checkers were hit at 19 of 23
+points, counted per checker instance from the same data. The four missed are the APB access
+completed in the cycle after reset or after its setup in that cycle, and
+the output stream's transfer after reset and beat offered in reset.
 
 6 Uncovered areas
 =================
@@ -185,37 +302,49 @@ The points not reached are listed below with the test that would reach
 them. ``build/coverage/uncovered.txt`` lists their lines after each run, and
 ``build/coverage/annotate/`` holds the annotated sources.
 
-========================  ==========================  ========================
-Unit                      Not reached                 Test worth adding
-========================  ==========================  ========================
-Decision-feedback PLL     Saturation of the rotated   PLL unit test with
-                          symbol, the integrator,     full-scale input and a
-                          the EVM deviation and the   large frequency step,
-                          power square, and the SNR   and one with noise-free
-                          output for zero EVM and     input
-                          above 255
-FLL and timing recovery   Both limits of the timing   Timing unit test with
-                          error and the integrator,   full-scale input and a
-                          the power-sample clamp,     clock offset beyond the
-                          the Farrow output limits    pull-in range
-                          and the sine table's
-                          ``default`` arm
-Filter array              One limit of the output     Filter test with a
-                          clip, and the ``default``   full-scale input of
-                          arms and zero centre taps   each sign
-                          of the coefficient table
-Frame synchronizer        ``default`` state of the    None, unless the state
-                          state machine               register is shown to
-                                                      reach it
-========================  ==========================  ========================
+=========================  =========================  ========================
+Unit                       Not reached                Test that would reach it
+=========================  =========================  ========================
+FLL and timing recovery    Both limits of the Farrow  Timing unit test at full
+                           output, and the clamp of   scale with samples of
+                           the power sample           alternating sign, so
+                                                      that the interpolator
+                                                      overshoots
+FLL and timing recovery    Both limits of the timing  Lock test with a clock
+                           integrator                 offset well beyond the
+                                                      100 ppm of the
+                                                      requirements
+Decision-feedback PLL      Both limits of the         PLL unit test with
+                           rotated symbol             full-scale input on
+                                                      both rails (I = Q) at a
+                                                      45 degree carrier phase
+Decision-feedback PLL      Saturation of the EVM      None known. It needs an
+                           square                     amplitude average above
+                                                      56,756, which its update
+                                                      from \|Re y\| of at most
+                                                      32,768 should rule out.
+                                                      A bound assertion in
+                                                      the PLL checker would
+                                                      settle it
+Frame synchronizer         ``default`` state          Unit test that starts
+                                                      from bank rows holding
+                                                      an illegal state code
+                                                      under the current GEN,
+                                                      as uninitialized RAM
+                                                      can
+=========================  =========================  ========================
 
-The PLL unit test ``lock_random_phase_b`` failed in the run of section 5
-(channel 0, trial 37, ``m_freq`` 1441 against 1253 expected), so its
-coverage was not counted. The cause was the design, not a difference between
-the simulators. The loop gain then followed the input level, and at the
-test's amplitudes of up to 4,096 LSB the frequency integrator read about 57
-header units rms at 9.6 kbaud, so about one seed in ten ended a trial beyond
-the 180-unit bound in either simulator. The phase error is now scaled by the
-magnitude average (Mintaka-RX demodulation algorithm, section 7.1), the
-integrator reads about 17 units rms, and the test passes in both
-simulators.
+The APB cover points after reset cannot be hit by the register RAM, because
+every access now waits at least two cycles, while the properties expect
+``pready`` in the first access cycle. They must allow the wait states, after
+which ``reset_first_cycle`` is the test that reaches them. The output
+stream's points after reset are not points of the testplan, and no frame is
+ready in those cycles.
+
+The context engine test ``random_128ch`` fails under Verilator at cycle
+21149, where channel 56's tag carries REACQ that the test's model does not
+expect. Its random sequence differs from the simulator's, in which the same
+test passes at seed 27, but it also fails in the simulator at seeds 4 and 8
+(TRACK set where none is expected), so the cause lies in the context engine
+or its model, not in Verilator. Its coverage is not counted, and the other
+context engine tests still reach every point of the unit.

@@ -14,6 +14,9 @@ lint_off -rule WIDTHTRUNC      -file "dv/*"
 lint_off -rule REALCVT         -file "dv/*"
 lint_off -rule IMPLICITSTATIC  -file "dv/*"
 
+// Outputs that a unit testbench does not use are left unconnected.
+lint_off -rule PINMISSING      -file "dv/unit/*"
+
 // Long $past delays in the checkers cost run time only.
 lint_off -rule TICKCOUNT -file "dv/checkers/*"
 

@@ -15,6 +15,7 @@ import hashlib
 import os
 import re
 import shlex
+import shutil
 import subprocess
 import sys
 import time
@@ -28,8 +29,10 @@ TARGET = 90.0
 # ----------------------------------------------------------------------------
 # Test set
 # ----------------------------------------------------------------------------
-# Top-level tests with a stimulus folder. The directed tests (no gen= word)
-# run in full, and every unit list runs in full.
+# Every unit test and every top-level test without a result check runs,
+# including the register and counter tests on a generated stream. Of the
+# top-level tests checked against the model, only these run. The last two
+# bring the 4.8 and 2.4 kbaud frames and the channels above 63.
 TOP_STIMULUS = [
     "smoke",
     "smoke_backpressure",
@@ -40,11 +43,42 @@ TOP_STIMULUS = [
     "inverted",
     "reset_midtraffic_bp",
     "impulse_preamble",
+    "slip_ramp",
+    "header_clip",
+    "header_inverted",
+    "clean_all128",
 ]
 
 # Tests left out of the set, each with its reason
 LEFT_OUT = {
 }
+
+# ----------------------------------------------------------------------------
+# Units of the report
+# ----------------------------------------------------------------------------
+UNITS = [
+    ("Input scheduler",          ["mtk_input_sched.v"]),
+    ("Context engine",           ["mtk_ctx_engine.v", "mtk_ctx_bank.v",
+                                  "mtk_sram_1p.v", "mtk_sram_2p.v"]),
+    ("AGC",                      ["mtk_agc.v"]),
+    ("Burst detector",           ["mtk_burst_det.v"]),
+    ("Derotator and decimator",  ["mtk_derotator.v", "mtk_decimator.v",
+                                  "mtk_sine_table.v", "mtk_mult.v"]),
+    ("Filter array",             ["mtk_filter_array.v", "mtk_filter_line.v",
+                                  "mtk_filter_mac.v", "mtk_filter_clip.v",
+                                  "mtk_filter_coeffs.v"]),
+    ("Carrier estimator",        ["mtk_freq_est.v", "mtk_freq_cordic.v"]),
+    ("FLL and timing recovery",  ["mtk_fll_timing.v", "mtk_timing_loop.v",
+                                  "mtk_farrow.v", "mtk_timing_sincos.v"]),
+    ("Decision-feedback PLL",    ["mtk_dd_pll.v", "mtk_pll_log_table.v",
+                                  "mtk_pll_recip_table.v"]),
+    ("Frame synchronizer",       ["mtk_frame_sync.v", "mtk_sync_search.v",
+                                  "mtk_crc16.v"]),
+    ("Frame output",             ["mtk_frame_out.v", "mtk_frame_queue.v",
+                                  "mtk_axis_reader.v"]),
+    ("Registers",                ["mtk_regs.v", "mtk_regs_store.v"]),
+    ("Top level",                ["mtk_rx_top.v"]),
+]
 
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert",
@@ -53,6 +87,9 @@ VERILATOR_FLAGS = [
     # The others take the same one instead of a mixed-timescale error.
     "--timescale", "1ns/1ps",
     "-Irtl", "-Idv/tb",
+    # The top-level model takes over ten minutes to compile at the default
+    # -Os and about a minute at -O1, with the same simulation speed.
+    "-MAKEFLAGS", "OPT_FAST=-O1",
     os.path.join("dv", "coverage", "coverage_waivers.vlt"),
 ]
 
@@ -110,7 +147,7 @@ def select_tests():
         short = test["name"].split("/", 1)[1]
         if test["compare"]:
             continue
-        if test["gen"] is None or short in TOP_STIMULUS:
+        if test["post"] is None or short in TOP_STIMULUS:
             tests.append(test)
     for path in sorted(glob.glob(os.path.join(ROOT, "dv", "unit", "*",
                                               "tests.list"))):
@@ -158,10 +195,9 @@ def build(key, test, jobs):
 # ----------------------------------------------------------------------------
 def run(test, key):
     folder = os.path.join(BUILD, "run", test["name"].replace("/", "_"))
-    os.makedirs(folder, exist_ok=True)
+    shutil.rmtree(folder, ignore_errors=True)
+    os.makedirs(folder)
     data = os.path.join(folder, "coverage.dat")
-    if os.path.exists(data):
-        os.remove(data)
     start = time.time()
     if test["gen"]:
         command = [sys.executable, "dv/model/gen_stimulus.py", "--scenario",
@@ -195,9 +231,15 @@ def run(test, key):
     if not os.path.exists(data):
         return test, False, "no coverage data written", time.time() - start
     if test["post"]:
-        result = subprocess.run([sys.executable, "dv/model/check_results.py",
-                                 folder], cwd=ROOT, capture_output=True,
-                                text=True)
+        name = "check_results" if test["post"] == "check" else test["post"]
+        script = os.path.join("dv", "model", name + ".py")
+        if not os.path.exists(os.path.join(ROOT, script)):
+            return test, False, f"post-check {script} missing", \
+                time.time() - start
+        result = subprocess.run([sys.executable, script, folder], cwd=ROOT,
+                                capture_output=True, text=True)
+        with open(os.path.join(folder, "check.log"), "w") as handle:
+            handle.write(result.stdout + result.stderr)
         if result.returncode != 0:
             tail = (result.stdout.strip().splitlines() or ["?"])[-1]
             return test, False, "check: " + tail, time.time() - start
@@ -234,7 +276,8 @@ def span_lines(fields):
 
 
 def read_exclusions(path):
-    """FILE LINE[-LINE] REASON or FILE /REGEX/ REASON, one a line."""
+    """FILE TARGET [arm=then|else] REASON, one a line, where TARGET is LINE,
+    FIRST-LAST, /REGEX/ or /REGEX/../REGEX/."""
     rules = []
     if not os.path.exists(path):
         return rules
@@ -243,34 +286,67 @@ def read_exclusions(path):
             line = line.strip()
             if not line or line.startswith("#"):
                 continue
-            match = re.match(r"(\S+)\s+(/.*?/|\d+(?:-\d+)?)\s+(.*)$", line)
-            if not match or not match.group(3).strip():
+            match = re.match(r"(\S+)\s+(/.*?/\.\./.*?/|/.*?/|\d+(?:-\d+)?)"
+                             r"(?:\s+arm=(then|else))?\s+(.*)$", line)
+            if not match or not match.group(4).strip():
                 raise ValueError(f"{path}:{number}: needs file, line or "
                                  f"pattern, and a reason")
             target = match.group(2)
-            if target.startswith("/"):
+            if "/../" in target:
+                first, _, last = target[1:-1].partition("/../")
+                rule = ("span", re.compile(first), re.compile(last))
+            elif target.startswith("/"):
                 rule = ("pattern", re.compile(target[1:-1]))
             else:
                 first, _, last = target.partition("-")
                 rule = ("lines", int(first), int(last or first))
             rules.append({"file": match.group(1), "rule": rule,
-                          "reason": match.group(3).strip(), "hits": 0})
+                          "arm": match.group(3), "target": target,
+                          "reason": match.group(4).strip(), "hits": 0,
+                          "reached": 0, "spans": {}})
     return rules
 
 
-def excluded(rules, path, line, sources):
+ARMS = {"then": ("if", "cond_then"), "else": ("else", "cond_else")}
+
+
+def span_of(rule, path, sources):
+    """Lines from each match of the first pattern to the next of the last."""
+    if path not in rule["spans"]:
+        numbers = set()
+        inside = False
+        for index, text in enumerate(sources[path], 1):
+            if not inside and rule["rule"][1].search(text):
+                inside = True
+            if inside:
+                numbers.add(index)
+                if rule["rule"][2].search(text) and \
+                        not rule["rule"][1].search(text):
+                    inside = False
+        rule["spans"][path] = numbers
+    return rule["spans"][path]
+
+
+def excluded(rules, path, line, sources, kind, arm, count):
     for rule in rules:
         if not fnmatch.fnmatch(path, rule["file"]):
             continue
-        kind = rule["rule"]
-        if kind[0] == "lines":
-            hit = kind[1] <= line <= kind[2]
+        if rule["arm"] and (kind != "branch" or
+                            arm not in ARMS[rule["arm"]]):
+            continue
+        target = rule["rule"]
+        if target[0] == "lines":
+            hit = target[1] <= line <= target[2]
+        elif target[0] == "span":
+            hit = line in span_of(rule, path, sources)
         else:
             text = sources[path][line - 1] if line <= len(sources[path]) \
                 else ""
-            hit = bool(kind[1].search(text))
+            hit = bool(target[1].search(text))
         if hit:
             rule["hits"] += 1
+            if count:
+                rule["reached"] += 1
             return True
     return False
 
@@ -292,8 +368,10 @@ def measure(data, rules):
         if os.path.isabs(path):
             path = os.path.relpath(path, ROOT)
         if kind == "user":
-            ident = (path, fields.get("l"), fields.get("n"), fields.get("o"),
-                     fields.get("page"))
+            # One point per checker instance, summed over the builds
+            scope = fields.get("h", "").split(".")
+            ident = (path, fields.get("l"), fields.get("o"),
+                     scope[-2] if len(scope) > 1 else "")
             covers[ident] = covers.get(ident, 0) + count
             continue
         if path not in sources:
@@ -301,14 +379,16 @@ def measure(data, rules):
         line = int(fields["l"])
         if kind == "line":
             for number in span_lines(fields):
-                if excluded(rules, path, number, sources):
+                if excluded(rules, path, number, sources, kind,
+                            fields.get("o"), count):
                     continue
                 ident = (path, number)
                 point = (fields.get("n"), fields.get("o"), fields["l"])
                 lines.setdefault(ident, {})
                 lines[ident][point] = lines[ident].get(point, 0) + count
         elif kind == "branch":
-            if excluded(rules, path, line, sources):
+            if excluded(rules, path, line, sources, kind, fields.get("o"),
+                        count):
                 continue
             ident = (path, line, fields.get("n"), fields.get("o"))
             branches[ident] = branches.get(ident, 0) + count
@@ -325,9 +405,63 @@ def measure(data, rules):
             figures[path][2] += 1
         else:
             figures[path][4].append(number)
-    missed = sorted(f"{ident[0]}:{ident[1]} {ident[3]}"
+    missed = sorted(f"{ident[0]}:{ident[1]} {ident[3]}.{ident[2]}"
                     for ident, count in covers.items() if count == 0)
     return figures, (len(covers) - len(missed), len(covers), missed)
+
+
+# ----------------------------------------------------------------------------
+# Frame cover points
+# ----------------------------------------------------------------------------
+# Taken from the frames the scoreboard received, because the Verilator
+# covergroup counts no 9.6 kbaud frame in runs made mostly of them.
+FRAME_BINS = (
+    [("length", name) for name in ("0", "1", "2", "3", "4-63", "64")] +
+    [("length mod 4", str(tail)) for tail in range(4)] +
+    [("rate", name) for name in ("9.6k", "4.8k", "2.4k")] +
+    [("rate x inverted", f"{name}/{polarity}")
+     for name in ("9.6k", "4.8k", "2.4k") for polarity in (0, 1)] +
+    [("crc_err", "0"), ("crc_err", "1"), ("clip", "0"), ("clip", "1")] +
+    [("channel", name) for name in ("0", "1-63", "64-126", "127")])
+
+RATE_NAMES = {0: "9.6k", 1: "4.8k", 2: "2.4k"}
+
+
+def frame_bins(channel, length, crc_err, inverted, clip, rate):
+    hits = [("length", str(length) if length < 4 else
+             "64" if length == 64 else "4-63"),
+            ("length mod 4", str(length % 4)),
+            ("crc_err", str(crc_err)), ("clip", str(clip)),
+            ("channel", "0" if channel == 0 else "127" if channel == 127
+             else "1-63" if channel < 64 else "64-126")]
+    if rate in RATE_NAMES:
+        hits += [("rate", RATE_NAMES[rate]),
+                 ("rate x inverted", f"{RATE_NAMES[rate]}/{inverted}")]
+    return hits
+
+
+def read_frames(folders):
+    """Counts per frame bin over the received.txt files of the folders."""
+    counts = {point: 0 for point in FRAME_BINS}
+    frames = 0
+    for folder in folders:
+        path = os.path.join(folder, "received.txt")
+        if not os.path.exists(path):
+            continue
+        with open(path) as handle:
+            for number, line in enumerate(handle, 1):
+                words = line.split()
+                if not words or words[0] == "COUNTER":
+                    continue
+                if len(words) < 6 or not all(word.lstrip("-").isdigit()
+                                             for word in words[:6]):
+                    raise ValueError(f"{path}:{number}: unparsed frame line")
+                values = [int(word) for word in words[:6]]
+                frames += 1
+                for point in frame_bins(*values):
+                    if point in counts:
+                        counts[point] += 1
+    return frames, counts
 
 
 def percent(hit, total):
@@ -349,12 +483,16 @@ def ranges(numbers):
 # Main
 # ----------------------------------------------------------------------------
 def main():
+    global BUILD
     parser = argparse.ArgumentParser()
     parser.add_argument("--only", default="",
                         help="regex on test names, for trials only")
     parser.add_argument("--jobs", type=int,
                         default=len(os.sched_getaffinity(0)))
+    parser.add_argument("--build", default=BUILD,
+                        help="folder of builds, runs and reports")
     args = parser.parse_args()
+    BUILD = os.path.abspath(args.build)
 
     started = time.time()
     failures = []
@@ -362,9 +500,9 @@ def main():
              if re.search(args.only, test["name"])]
     others = [test["name"] for test in read_list(
         os.path.join(ROOT, "dv", "top", "tests.list"), "top")
-        if test["gen"] and test["name"].split("/", 1)[1] not in TOP_STIMULUS]
-    print(f"top-level stimulus tests outside the set, for run time: "
-          f"{len(others)}")
+        if test["post"] and test["name"].split("/", 1)[1] not in TOP_STIMULUS]
+    print(f"top-level tests with a result check outside the set, for run "
+          f"time: {len(others)}")
     for name, reason in sorted(LEFT_OUT.items()):
         print(f"LEFT OUT {name:38s} {reason}")
     tests = [test for test in tests if test["name"] not in LEFT_OUT]
@@ -402,6 +540,7 @@ def main():
     # the run, as in make test. Its coverage is lost either way.
     known = read_known(os.path.join(ROOT, "dv", "known_issues.txt"))
     data_files = []
+    top_folders = []
     for job in concurrent.futures.as_completed(runs):
         test, ok, reason, seconds = job.result()
         status = "PASS" if ok else "KNOWN" if test["name"] in known else \
@@ -409,9 +548,11 @@ def main():
         print(f"{status:6s} {test['name']:38s} {seconds:7.1f} s  {reason}",
               flush=True)
         if ok:
-            data_files.append(os.path.join(
-                BUILD, "run", test["name"].replace("/", "_"),
-                "coverage.dat"))
+            folder = os.path.join(BUILD, "run",
+                                  test["name"].replace("/", "_"))
+            data_files.append(os.path.join(folder, "coverage.dat"))
+            if test["group"] == "top":
+                top_folders.append(folder)
         elif status == "FAIL":
             failures.append(f"run {test['name']}: {reason}")
     build_pool.shutdown()
@@ -459,24 +600,66 @@ def main():
         branch_pct = percent(totals[2], totals[3])
         print(f"{'total':28s} {totals[0]:5d}/{totals[1]:<5d}{line_pct:4.0f}%"
               f" {totals[2]:5d}/{totals[3]:<5d}{branch_pct:4.0f}%")
+
+        # Per unit
+        print()
+        print(f"{'unit':28s} {'lines':>17s} {'branches':>17s}")
+        placed = set()
+        for unit, names in UNITS:
+            sums = [0, 0, 0, 0]
+            for name in names:
+                path = os.path.join("rtl", name)
+                placed.add(path)
+                if path not in figures:
+                    failures.append(f"unit {unit}: {path} not found")
+                    continue
+                sums = [a + b for a, b in zip(sums, figures[path][:4])]
+            lines_text = f"{sums[0]:5d}/{sums[1]:<5d}" \
+                f"{percent(sums[0], sums[1]):6.1f}%" if sums[1] else \
+                f"{'none':>17s}"
+            branches_text = f"{sums[2]:5d}/{sums[3]:<5d}" \
+                f"{percent(sums[2], sums[3]):6.1f}%" if sums[3] else \
+                f"{'none':>17s}"
+            print(f"{unit:28s} {lines_text} {branches_text}")
+        print(f"{'total':28s} {totals[0]:5d}/{totals[1]:<5d}{line_pct:6.1f}%"
+              f" {totals[2]:5d}/{totals[3]:<5d}{branch_pct:6.1f}%")
+        for path in sorted(set(figures) - placed):
+            failures.append(f"{path} belongs to no unit of the report")
         with open(os.path.join(BUILD, "uncovered.txt"), "w") as handle:
             handle.write("\n".join(report + ["", "cover properties not hit:"]
                                     + covers[2]) + "\n")
         for rule in rules:
-            kind = rule["rule"]
-            where = f"/{kind[1].pattern}/" if kind[0] == "pattern" else \
-                f"{kind[1]}-{kind[2]}"
-            print(f"excluded {rule['file']} {where}: {rule['hits']} points, "
-                  f"{rule['reason']}")
+            arm = f" arm={rule['arm']}" if rule["arm"] else ""
+            print(f"excluded {rule['file']} {rule['target']}{arm}: "
+                  f"{rule['hits']} points, {rule['reason']}")
             if rule["hits"] == 0:
-                failures.append(f"exclusion of {rule['file']} matches no "
-                                f"point")
+                failures.append(f"exclusion {rule['file']} "
+                                f"{rule['target']} matches no point")
+            if rule["reached"]:
+                failures.append(f"exclusion {rule['file']} "
+                                f"{rule['target']}: {rule['reached']} of its "
+                                f"points were reached")
         print(f"cover properties of the checkers hit: {covers[0]} of "
               f"{covers[1]}")
-        # Under Verilator the frame covergroup counts no 9.6 kbaud frame in
-        # runs made mostly of them, so its bins are left to the simulator.
-        print("frame covergroup not counted: its Verilator bins disagree "
-              "with the frames delivered")
+        try:
+            frames, counts = read_frames(top_folders)
+        except (OSError, ValueError) as error:
+            failures.append(f"frame bins: {error}")
+            frames, counts = 0, {}
+        if not frames:
+            failures.append("frame bins: no frame received by a passed "
+                            "top-level test")
+        if counts:
+            hit = sum(1 for count in counts.values() if count)
+            print(f"frame bins hit: {hit} of {len(counts)}, over {frames} "
+                  f"frames of {len(top_folders)} top-level tests")
+            for (point, name), count in counts.items():
+                if count == 0:
+                    print(f"frame bin not hit: {point} {name}")
+            with open(os.path.join(BUILD, "uncovered.txt"), "a") as handle:
+                handle.write("\nframe bins not hit:\n" + "".join(
+                    f"{point} {name}\n" for (point, name), count
+                    in counts.items() if count == 0))
         print(f"uncovered lines: {os.path.relpath(BUILD, ROOT)}/uncovered.txt"
               f", annotated sources: {os.path.relpath(BUILD, ROOT)}/annotate")
         line_text = f"{line_pct:.1f}"
