@@ -494,9 +494,9 @@ class mtk_directed_tests;
     fork
       source.burst(7'(c), 2000);
       begin
-        reset_ctl.wait_cycles(1000);
         longint cleared;
         longint span;
+        reset_ctl.wait_cycles(1000);
         expect_write(channel_addr(c, `MTK_REG_CH_OVR_CNT), 32'h1, 0, "OVR_CNT clear", c);
         cleared = apb.complete_cycle;
         read_field(channel_addr(c, `MTK_REG_CH_OVR_CNT), count);
