@@ -123,13 +123,14 @@ module mtk_apb_checker #(
   c_back_to_back :
   cover property (@(posedge clk) psel && penable && pready ##1 psel && !penable);
 
+  // Both reset covers allow the wait states of the register RAM
   c_access_after_reset :
-  cover property (@(posedge clk) !rst_n ##1 rst_n && psel && !penable ##1 psel && penable &&
-                                                                          pready);
+  cover property (@(posedge clk) !rst_n ##1 rst_n && psel && !penable
+                                 ##1 (psel && penable) [* 1:11] ##0 pready);
 
   c_held_over_reset :
-  cover property (@(posedge clk) !rst_n && psel && penable ##1 rst_n && psel && penable ##1
-                                 psel && penable && pready);
+  cover property (@(posedge clk) !rst_n && psel && penable
+                                 ##1 (rst_n && psel && penable) [* 1:12] ##0 pready);
 
   c_longest_wait :
   cover property (@(posedge clk) psel && penable && pready && access_age == 4'd9);
