@@ -187,7 +187,8 @@ module mtk_ctx_engine_checker #(
 
   a_merge_lag :
   assert property (@(posedge clk) disable iff (!rst_n)
-      event_accept && act_enable[event_index] && !pend_init[event_index] |->
+      event_accept && act_enable[event_index] &&
+          (!pend_init[event_index] || (commit && commit_index == event_index)) |->
           merge_lag <= MERGE_LAG_MAX)
   else
     $error(

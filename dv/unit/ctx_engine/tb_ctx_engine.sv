@@ -13,6 +13,10 @@ module tb_ctx_engine #(
   localparam POP_TO_COMMIT = 3;
   localparam EVENT_DELAY = `MTK_EVENT_DELAY;
 
+  // Channel N stands for an absent channel, which the 7-bit port cannot
+  // carry at 128 channels.
+  localparam CH_PICK_MAX = (N < 128) ? N : N - 1;
+
   // ==========================================================================
   // Clock, reset and device
   // ==========================================================================
@@ -474,13 +478,13 @@ module tb_ctx_engine #(
       cfg_wr_rate    <= 2'($urandom);
     end
 
-    act_rd_channel  <= 7'($urandom_range(0, N));
+    act_rd_channel  <= 7'($urandom_range(0, CH_PICK_MAX));
 
     // Clear commands, some of absent channels
     clear_req_valid <= 1'b0;
     if ($urandom_range(0, clear_rate - 1) == 0) begin
       clear_req_valid   <= 1'b1;
-      clear_req_channel <= 7'($urandom_range(0, N));
+      clear_req_channel <= 7'($urandom_range(0, CH_PICK_MAX));
     end
 
     // Events of samples at most 5 beats behind the channel's last commit,
@@ -494,7 +498,7 @@ module tb_ctx_engine #(
       int c;
       int pick;
       bit [31:0] last;
-      c = $urandom_range(0, N);
+      c = $urandom_range(0, CH_PICK_MAX);
       // Some events meet the read or the commit of their channel's beat
       if (slot_q.size() != 0 && slot_q[0].valid && $urandom_range(0, 1) == 0) c = slot_q[0].ch;
       ev_valid   <= 1'b1;
@@ -518,7 +522,12 @@ module tb_ctx_engine #(
             !model[c].pend_init)
           last = last + 32'd1;
         ev_full_index = last - 32'($urandom_range(0, 5));
-        ev_gen   <= ($urandom_range(0, 4) == 0) ? 4'($urandom) : model[c].gen;
+        // A stale event carries the GEN of an earlier clear, never the current
+        // one or the one that a clear at the next edge leaves. Its IDX is that
+        // of the last commit, and section 5.1 holds only for an event raised
+        // by a beat of its own GEN.
+        ev_gen   <= ($urandom_range(0, 4) == 0) ? model[c].gen - 4'($urandom_range(1, 14)) :
+            model[c].gen;
         ev_index <= ev_full_index[3:0];
       end else begin
         ev_gen   <= 4'($urandom);
