@@ -224,8 +224,9 @@ module mtk_regs_store #(
   wire [  ADDR_W-1:0] apb_index = apb_channel[ADDR_W-1:0];
   wire [  ADDR_W-1:0] defer_channel = phase_sweep ? sweep_ptr_reg : apb_index;
   wire [ DEFER_W-1:0] defer_count = defer_reg[defer_channel];
-  wire                ovr_clear = apb_op && apb_write && apb_sel_ovr_cnt && apb_wdata[0] &&
-      apb_wstrb[0];
+  // A counter clear writes bit 0 under strobe 0
+  wire                apb_clear = apb_write && apb_wdata[0] && apb_wstrb[0];
+  wire                ovr_clear = apb_op && apb_clear && apb_sel_ovr_cnt;
   wire                defer_take = phase_sweep || ovr_clear;
 
   always @(posedge clk) begin
@@ -384,7 +385,6 @@ module mtk_regs_store #(
   // The APB data and selects come straight from the transfer registers, which
   // hold the transfer until it completes in R + 2.
   wire merge_apb = merge_valid_reg && (merge_kind_reg == OP_APB);
-  wire apb_clear = apb_write && apb_wdata[0] && apb_wstrb[0];
   wire [CNT_W-1:0] row_ovr = row[`MTK_ROW_OVR_CNT];
   wire [CNT_W-1:0] row_crc = row[`MTK_ROW_CRC_CNT];
   wire [ABT_W-1:0] row_abt = row[`MTK_ROW_ABT_LSB+ABT_W*merge_reason_reg+:ABT_W];
