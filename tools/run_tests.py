@@ -93,8 +93,10 @@ def run(test, build, timeout):
     log = os.path.join(folder, "sim.log")
     start = time.time()
     if test["gen"]:
-        command = [sys.executable, "dv/model/gen_stimulus.py", "--scenario",
-                   test["gen"], "--seed", test["seed"], "--out", folder]
+        script, _, scenario = test["gen"].rpartition(":")
+        script = script or "dv/model/gen_stimulus.py"
+        command = [sys.executable, script, "--scenario", scenario, "--seed",
+                   test["seed"], "--out", folder]
         result = subprocess.run(command, cwd=ROOT, capture_output=True,
                                 text=True)
         if result.returncode != 0:
@@ -120,7 +122,8 @@ def run(test, build, timeout):
         return test, False, reason[:200], time.time() - start
     if test["post"]:
         name = "check_results" if test["post"] == "check" else test["post"]
-        script = os.path.join("dv", "model", name + ".py")
+        script = name if name.endswith(".py") else \
+            os.path.join("dv", "model", name + ".py")
         if not os.path.exists(os.path.join(ROOT, script)):
             return test, False, f"post-check {script} missing", \
                 time.time() - start
