@@ -67,7 +67,8 @@ complete and the beat carries neither CLR nor REACQ. The odd half is
 evaluated when the even half of the same hypothesis was, and its own beat
 carries neither CLR nor REACQ. A half that is not evaluated changes no
 candidate. The noise floor is updated on every even half whose window is
-complete, searching or not (section 2.6).
+complete, searching or not, and whether or not the beat carries REACQ
+(section 2.6).
 
 2.3 Despreading and the odd twiddles
 ------------------------------------
