@@ -25,8 +25,12 @@ def read_defines():
                 if ":" in text:
                     high, low = text.split(":")
                     values[match.group(1)] = (int(high), int(low))
+                elif "'" in text:
+                    base, digits = text.split("'")[1][0], text.split("'")[1][1:]
+                    radix = {"d": 10, "h": 16, "b": 2}[base.lower()]
+                    values[match.group(1)] = int(digits.replace("_", ""), radix)
                 else:
-                    values[match.group(1)] = int(text.split("'d")[-1])
+                    values[match.group(1)] = int(text)
     return values
 
 
