@@ -49,6 +49,7 @@ module mtk_dd_pll #(
   localparam EVM_FRAC = 8;
   localparam COUNT_W = 9;
   localparam SLIP_W = 16;
+  localparam TURN_W = 16;
 
   localparam ROW_PHASE_LSB = 0;
   localparam ROW_INTEG_LSB = ROW_PHASE_LSB + PHASE_W;
@@ -59,7 +60,9 @@ module mtk_dd_pll #(
   localparam ROW_EVM_LSB = ROW_LOCK_BIT + 1;
   localparam ROW_COUNT_LSB = ROW_EVM_LSB + EVM_W;
   localparam ROW_SLIP_LSB = ROW_COUNT_LSB + COUNT_W;
-  localparam ROW_GEN_LSB = ROW_SLIP_LSB + SLIP_W;
+  localparam ROW_TURN_RE_LSB = ROW_SLIP_LSB + SLIP_W;
+  localparam ROW_TURN_IM_LSB = ROW_TURN_RE_LSB + TURN_W;
+  localparam ROW_GEN_LSB = ROW_TURN_IM_LSB + TURN_W;
   localparam ROW_W = ROW_GEN_LSB + `MTK_GEN_W;
 
   // Loop gains as left shifts of the scaled error into 2^-24 turn units
@@ -89,6 +92,12 @@ module mtk_dd_pll #(
   localparam GEAR_MAX = 8;
   localparam MAG_GEAR_MAX = 4;
   localparam SLIP_LEAK_SHIFT = 5;
+
+  // Turn average of the folded square: samples in units of 2^TURN_SCALE LSB,
+  // two fraction bits, weight 2^-TURN_SHIFT
+  localparam TURN_SCALE = 3;
+  localparam TURN_SHIFT = 2;
+  localparam TURN_FRAC = 2;
   localparam SOFT_SHIFT = 5;
   localparam FREQ_SHIFT_BASE = 10;
 
@@ -170,6 +179,8 @@ module mtk_dd_pll #(
   reg [EVM_W-1:0] evm_reg;
   reg [COUNT_W-1:0] count_reg;
   reg [SLIP_W-1:0] slip_ref_reg;
+  reg signed [TURN_W-1:0] turn_re_reg;
+  reg signed [TURN_W-1:0] turn_im_reg;
 
   always @(posedge clk) begin
     if (stage_reg[0]) begin
@@ -183,6 +194,8 @@ module mtk_dd_pll #(
         evm_reg      <= {EVM_W{1'b0}};
         count_reg    <= {COUNT_W{1'b0}};
         slip_ref_reg <= {SLIP_W{1'b0}};
+        turn_re_reg  <= {TURN_W{1'b0}};
+        turn_im_reg  <= {TURN_W{1'b0}};
       end else begin
         phase_reg    <= row_rd_data[ROW_PHASE_LSB+:PHASE_W];
         integ_reg    <= row_rd_data[ROW_INTEG_LSB+:INTEG_W];
@@ -193,6 +206,8 @@ module mtk_dd_pll #(
         evm_reg      <= row_rd_data[ROW_EVM_LSB+:EVM_W];
         count_reg    <= row_rd_data[ROW_COUNT_LSB+:COUNT_W];
         slip_ref_reg <= row_rd_data[ROW_SLIP_LSB+:SLIP_W];
+        turn_re_reg  <= row_rd_data[ROW_TURN_RE_LSB+:TURN_W];
+        turn_im_reg  <= row_rd_data[ROW_TURN_IM_LSB+:TURN_W];
       end
     end
   end
@@ -541,6 +556,61 @@ module mtk_dd_pll #(
   end
 
   // ==========================================================================
+  // Stages 8 to 10: turn of the folded square
+  // ==========================================================================
+  // (|Re y| - |Im y|, +-min(|Re y|, |Im y|)) lies in the quadrant of y^2, with
+  // the sign of Re y Im y on the second part. Its average crosses the
+  // negative real axis when the averaged phase error passes a quarter turn.
+  localparam TURN_SAMPLE_W = SYM_W + 1 - TURN_SCALE;
+
+  wire same_sign = (y_re_reg[SYM_W-1] == y_im_reg[SYM_W-1]);
+  wire signed [SYM_W:0] fold_im = same_sign ? $signed({1'b0, abs_min}) : -$signed({1'b0, abs_min});
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [SYM_W:0] turn_re_full = metric_sample >>> TURN_SCALE;
+  wire signed [SYM_W:0] turn_im_full = fold_im >>> TURN_SCALE;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg signed [TURN_SAMPLE_W-1:0] turn_re_sample_reg;
+  reg signed [TURN_SAMPLE_W-1:0] turn_im_sample_reg;
+
+  always @(posedge clk) begin
+    if (stage_reg[7]) begin
+      turn_re_sample_reg <= turn_re_full[TURN_SAMPLE_W-1:0];
+      turn_im_sample_reg <= turn_im_full[TURN_SAMPLE_W-1:0];
+    end
+  end
+
+  // Each average stays between its old value and the sample
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [TURN_W:0] turn_re_step = $signed(
+      {turn_re_sample_reg, {TURN_FRAC{1'b0}}}
+  ) - turn_re_reg;
+  wire signed [TURN_W:0] turn_im_step = $signed(
+      {turn_im_sample_reg, {TURN_FRAC{1'b0}}}
+  ) - turn_im_reg;
+  wire signed [TURN_W:0] turn_re_sum = turn_re_reg + (turn_re_step >>> TURN_SHIFT);
+  wire signed [TURN_W:0] turn_im_sum = turn_im_reg + (turn_im_step >>> TURN_SHIFT);
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg signed [TURN_W-1:0] turn_re_next_reg;
+  reg signed [TURN_W-1:0] turn_im_next_reg;
+
+  always @(posedge clk) begin
+    if (stage_reg[8]) begin
+      turn_re_next_reg <= start_reg ? turn_re_reg : turn_re_sum[TURN_W-1:0];
+      turn_im_next_reg <= start_reg ? turn_im_reg : turn_im_sum[TURN_W-1:0];
+    end
+  end
+
+  wire turn_next = track && turn_re_reg[TURN_W-1] && turn_re_next_reg[TURN_W-1] &&
+                   (turn_im_reg[TURN_W-1] != turn_im_next_reg[TURN_W-1]);
+  reg  turn_reg;
+
+  always @(posedge clk) begin
+    if (stage_reg[9]) begin
+      turn_reg <= turn_next;
+    end
+  end
+
+  // ==========================================================================
   // Stage 9: magnitude average
   // ==========================================================================
   // The step is within the 20 bits of N and the sample, and N stays between
@@ -710,7 +780,8 @@ module mtk_dd_pll #(
   wire [SLIP_W-1:0] slip_phase = phase_next_reg[PHASE_W-1-:SLIP_W];
   wire signed [SLIP_W-1:0] slip_offset = slip_phase - slip_predict_reg;
   localparam signed [SLIP_W-1:0] QUARTER = 1 <<< (SLIP_W - 2);
-  wire slip_next = track && ((slip_offset > QUARTER) || (slip_offset < -QUARTER));
+  wire slip_jump = (slip_offset > QUARTER) || (slip_offset < -QUARTER);
+  wire slip_next = track && (slip_jump || turn_reg);
   wire signed [SLIP_W-1:0] slip_leak = slip_offset >>> SLIP_LEAK_SHIFT;
   wire [SLIP_W-1:0] slip_ref_next = (!track || slip_next) ? slip_phase :
                                     slip_predict_reg + slip_leak;
@@ -906,6 +977,8 @@ module mtk_dd_pll #(
   assign row_wr_data[ROW_EVM_LSB+:EVM_W]       = evm_next_reg;
   assign row_wr_data[ROW_COUNT_LSB+:COUNT_W]   = count_next_reg;
   assign row_wr_data[ROW_SLIP_LSB+:SLIP_W]     = slip_ref_next;
+  assign row_wr_data[ROW_TURN_RE_LSB+:TURN_W]  = turn_re_next_reg;
+  assign row_wr_data[ROW_TURN_IM_LSB+:TURN_W]  = turn_im_next_reg;
   assign row_wr_data[ROW_GEN_LSB+:`MTK_GEN_W]  = tag_reg[`MTK_TAG_GEN];
 
   // ==========================================================================

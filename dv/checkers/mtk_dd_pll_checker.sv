@@ -18,7 +18,9 @@ module mtk_dd_pll_checker (
     input wire                   m_slip,
     input wire [ `MTK_SNR_W-1:0] m_snr,
     input wire [`MTK_FREQ_W-1:0] m_freq,
-    input wire                   row_wr_en
+    input wire                   row_wr_en,
+    input wire signed [    15:0] turn_re_next,
+    input wire signed [    15:0] turn_im_next
 );
 
   localparam LATENCY = 16;
@@ -111,6 +113,18 @@ module mtk_dd_pll_checker (
   assert property (p_slip_in_track)
   else $error("mtk_dd_pll: slip outside tracking mode at %0t", $time);
 
+  // The turn averages stay within four times a sample, so they never wrap
+  localparam signed [15:0] TURN_LIMIT = 16'sd16384;
+
+  property p_turn_range;
+    @(posedge clk) disable iff (!rst_n) row_wr_en |->
+      (turn_re_next >= -TURN_LIMIT) && (turn_re_next < TURN_LIMIT) &&
+      (turn_im_next >= -TURN_LIMIT) && (turn_im_next < TURN_LIMIT);
+  endproperty
+  a_turn_range :
+  assert property (p_turn_range)
+  else $error("mtk_dd_pll: turn average out of range at %0t", $time);
+
 endmodule
 
 bind mtk_dd_pll mtk_dd_pll_checker u_dd_pll_checker (
@@ -128,5 +142,7 @@ bind mtk_dd_pll mtk_dd_pll_checker u_dd_pll_checker (
     .m_slip   (m_slip),
     .m_snr    (m_snr),
     .m_freq   (m_freq),
-    .row_wr_en(row_wr_en)
+    .row_wr_en(row_wr_en),
+    .turn_re_next(turn_re_next_reg),
+    .turn_im_next(turn_im_next_reg)
 );

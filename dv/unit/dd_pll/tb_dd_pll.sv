@@ -145,6 +145,8 @@ module tb_dd_pll;
   longint model_evm         [N];
   int     model_count       [N];
   longint model_slip_ref    [N];
+  longint model_turn_re     [N];
+  longint model_turn_im     [N];
 
   int     error_limited = 0;
   bit     exp_bit;
@@ -245,6 +247,10 @@ module tb_dd_pll;
     longint snr;
     longint predict;
     longint offset;
+    longint turn_re_old;
+    longint turn_im_old;
+    longint fold;
+    bit     turn;
     longint magnitude;
     longint mag_int;
     longint scaled;
@@ -263,6 +269,8 @@ module tb_dd_pll;
       model_evm[ch] = 0;
       model_count[ch] = 0;
       model_slip_ref[ch] = 0;
+      model_turn_re[ch] = 0;
+      model_turn_im[ch] = 0;
     end
     if (settle) begin
       x_re = 0;
@@ -318,6 +326,18 @@ module tb_dd_pll;
       model_evm[ch] = model_evm[ch] + (((square <<< 8) - model_evm[ch]) >>> gear);
       model_metric[ch] = model_metric[ch] + ((((abs_re - abs_im) <<< 4) - model_metric[ch]) >>> 4);
     end
+
+    // Turn of the folded square, averaged with weight 1/4 in 2^-2 of 8 LSB
+    turn_re_old = model_turn_re[ch];
+    turn_im_old = model_turn_im[ch];
+    if (!start) begin
+      fold = (abs_re < abs_im) ? abs_re : abs_im;
+      if ((y_re < 0) != (y_im < 0)) fold = -fold;
+      model_turn_re[ch] = turn_re_old + (((((abs_re - abs_im) >>> 3) <<< 2) - turn_re_old) >>> 2);
+      model_turn_im[ch] = turn_im_old + ((((fold >>> 3) <<< 2) - turn_im_old) >>> 2);
+    end
+    turn = (turn_re_old < 0) && (model_turn_re[ch] < 0) &&
+           ((turn_im_old < 0) != (model_turn_im[ch] < 0));
     if (model_count[ch] < 511) model_count[ch]++;
 
     if (!model_lock[ch]) model_lock[ch] = (16 * model_metric[ch] > (model_amp[ch] >>> 1));
@@ -337,7 +357,7 @@ module tb_dd_pll;
       predict = (model_slip_ref[ch] + (model_integ[ch] >>> 8)) & 16'hFFFF;
       offset  = ((model_phase[ch] >> 8) - predict) & 16'hFFFF;
       if (offset >= 32768) offset = offset - 65536;
-      exp_slip = (offset > 16384) || (offset < -16384);
+      exp_slip = (offset > 16384) || (offset < -16384) || turn;
       model_slip_ref[ch] = exp_slip ? (model_phase[ch] >> 8) :
           ((predict + (offset >>> 5)) & 16'hFFFF);
     end else begin
@@ -359,6 +379,8 @@ module tb_dd_pll;
       model_evm[ch] = 0;
       model_count[ch] = 0;
       model_slip_ref[ch] = 0;
+      model_turn_re[ch] = 0;
+      model_turn_im[ch] = 0;
     end
   endtask
 
@@ -574,6 +596,50 @@ module tb_dd_pll;
       end
     end
     $display("slip: %0d slips flagged", slips);
+  endtask
+
+  // ==========================================================================
+  // Carrier frequency step in tracking mode
+  // ==========================================================================
+  // A step of 0.04 turn per symbol is far beyond what the tracking loop
+  // holds, so every channel slips within a few symbols of it.
+  task automatic run_freq_step(input int length, input int step_at, input real step,
+                               input int slip_bound);
+    int  first_slip [N];
+    int  slips = 0;
+    real re;
+    real im;
+    for (int ch = 0; ch < N; ch++) begin
+      new_scenario(ch, 10.0, 0.002);
+      first_slip[ch] = -1;
+    end
+    for (int k = 0; k < length; k++) begin
+      for (int ch = 0; ch < N; ch++) begin
+        if (k == step_at) begin
+          phase0[ch] = phase0[ch] - ((ch % 2 == 0) ? step : -step) * k;
+          freq[ch]   = freq[ch] + ((ch % 2 == 0) ? step : -step);
+        end
+        next_symbol(ch, 1'b0, re, im);
+        send(ch, re, im, k == 0, k >= 64, 1'b0);
+        if (out_slip) begin
+          slips++;
+          if (k < step_at) begin
+            $error("seed %0d ch %0d symbol %0d: slip before the step", seed, ch, k);
+            errors++;
+          end else if (first_slip[ch] < 0) begin
+            first_slip[ch] = k;
+          end
+        end
+      end
+    end
+    for (int ch = 0; ch < N; ch++) begin
+      if (first_slip[ch] < 0 || first_slip[ch] > step_at + slip_bound) begin
+        $error("seed %0d ch %0d: first slip at symbol %0d, step at %0d, bound %0d", seed, ch,
+               first_slip[ch], step_at, slip_bound);
+        errors++;
+      end
+    end
+    $display("freq step: %0d slips flagged", slips);
   endtask
 
   // ==========================================================================
@@ -822,6 +888,7 @@ module tb_dd_pll;
     case (mode)
       "lock":   run_lock(100, 160, lock_bound, snr_db, 0.004, 180);
       "slip":   run_slip(600, 300);
+      "step":   run_freq_step(400, 200, 0.04, 24);
       "invert": run_invert(3000);
       "snr":    run_snr(snr_db, 1200, 2000);
       "reset":  run_reset();
