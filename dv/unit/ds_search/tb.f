@@ -1,0 +1,20 @@
++incdir+rtl
+-f dv/models/models.f
+rtl/mtk_sram_1p.v
+rtl/mtk_ctx_bank.v
+rtl/mtk_ds_line.v
+rtl/mtk_ds_twiddles.v
+rtl/mtk_ds_fft_rotate.v
+rtl/mtk_ds_fft_butterfly.v
+rtl/mtk_ds_fft_swap.v
+rtl/mtk_ds_fft_power.v
+rtl/mtk_ds_fft.v
+rtl/mtk_ds_cand_stream.v
+rtl/mtk_ds_cand.v
+rtl/mtk_ds_search.v
+dv/checkers/mtk_ctx_bank_checker.sv
+dv/checkers/mtk_ds_line_checker.sv
+dv/checkers/mtk_ds_fft_checker.sv
+dv/checkers/mtk_ds_cand_checker.sv
+dv/checkers/mtk_ds_search_checker.sv
+dv/unit/ds_search/tb_ds_search.sv
