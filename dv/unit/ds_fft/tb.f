@@ -9,3 +9,5 @@ rtl/mtk_ds_fft_power.v
 rtl/mtk_ds_fft.v
 rtl/mtk_ds_line.v
 dv/unit/ds_fft/tb_ds_fft.sv
+dv/checkers/mtk_ds_line_checker.sv
+dv/checkers/mtk_ds_fft_checker.sv
