@@ -20,7 +20,8 @@ Every channel runs through the AGC, the derotator and the filter array's
 root-raised-cosine matched filter of Mintaka-RX at its 9.6 kbaud setting, so
 the matched-filter output of every beat is one sample at four samples per
 chip. Its sample index j is the SIDX of the beat's tag, counted from the
-channel's last clear.
+channel's last clear. The clear beat itself carries j = 0, and j counts
+modulo 2^16.
 
 2 Code search
 =============
@@ -160,8 +161,9 @@ A candidate whose count reaches M (``MTK_DS_LOOKS``) is tested:
 
     pass when sum x 2^(F + 3) >= T x M x floor,
 
-where T is the channel's search threshold (``THRESH`` of the tag, 8 bits
-in units of 1/8). A candidate that fails is dropped.
+where T is the channel's search threshold (``THRESH`` of the tag of the
+odd half's beat, 8 bits in units of 1/8). A candidate that fails is
+dropped.
 
 2.8 Detection and handoff
 -------------------------
@@ -183,7 +185,9 @@ or a REACQ.
 ---------------
 
 When no detection was made, the best bin of the hypothesis (P, k) may then
-enter the list. It does not when a valid candidate lies within one half
+enter the list, which is taken after the looks, tests and drops of the same
+hypothesis. A candidate dropped by its test can therefore enter again at
+once with one look when it is the best bin of its hypothesis. It does not when a valid candidate lies within one half
 chip of its code phase (modulo 128) and within one bin of k. Otherwise the
 weakest candidate is chosen: the lowest invalid index, or, when all are
 valid, the one with the lowest average, the lowest index among equals. The
