@@ -543,7 +543,7 @@ Event phases                         8 (tracking), 12 (synchronizer)
 -----------------
 
 With ``DS_MAP`` = 1 the register RAM row is the Mintaka-RX row with the DS
-fields above it (``MTK_DS_ROW_*``). It is 157 bits wide and maps to five
+fields above it (``MTK_DS_RAM_*``). It is 157 bits wide and maps to five
 256 x 32 two-port macros at 128 channels. The row is listed below where it
 differs.
 
