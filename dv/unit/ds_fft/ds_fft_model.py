@@ -115,23 +115,28 @@ SCENARIOS = {
     "back_to_back": (2400, [16], 4, 4),
     "random": (2400, [16, 16, 16, 17, 19, 23, 31, 40], 4, 4),
     "macro": (4000, [16, 16, 17, 20], 12, 128),
+    "reset": (2400, [16, 16, 18], 3, 4),
 }
+
+# Beats of the reset scenario that follow a reset, one in RESET_EVERY
+RESET_EVERY = 150
 
 
 def scenario_beats(name, rng):
-    """Yields (gap, channel, sidx, mf_i, mf_q) for the scenario."""
+    """Yields (gap, channel, sidx, mf_i, mf_q, reset) for the scenario."""
     count, gaps, used, limit = SCENARIOS[name]
     numbers = [int(number) for number in rng.choice(limit, size=used, replace=False)]
     sidx = {number: int(rng.integers(0, SIDX_MOD)) for number in numbers}
     level = {number: int(rng.integers(200, 1200)) for number in numbers}
-    for _ in range(count):
+    for beat in range(count):
+        reset = name == "reset" and beat > 0 and rng.integers(0, RESET_EVERY) == 0
         channel = numbers[int(rng.integers(0, used))]
         gap = int(rng.choice(gaps))
         wide = rng.random() < 0.02
         spread = 40000 if wide else level[channel]
         mf_i = int(np.clip(rng.normal(0, spread), -32768, 32767))
         mf_q = int(np.clip(rng.normal(0, spread), -32768, 32767))
-        yield gap, channel, sidx[channel], mf_i, mf_q
+        yield gap, channel, sidx[channel], mf_i, mf_q, int(reset)
         sidx[channel] = (sidx[channel] + 1) % SIDX_MOD
 
 
@@ -152,9 +157,10 @@ def main():
     compared = 0
     with open(os.path.join(args.out, "beats.txt"), "w") as beats, \
             open(os.path.join(args.out, "expected.txt"), "w") as expected:
-        for gap, channel, sidx, mf_i, mf_q in scenario_beats(args.scenario, rng):
+        for gap, channel, sidx, mf_i, mf_q, reset in scenario_beats(args.scenario, rng):
             code = code_of[channel]
-            beats.write(f"{gap} {channel} {sidx} {mf_i & 0xFFFF} {mf_q & 0xFFFF} {code}\n")
+            beats.write(f"{gap} {channel} {sidx} {mf_i & 0xFFFF} {mf_q & 0xFFFF} {code} "
+                        f"{reset}\n")
             if sidx % 2 == 0:
                 t_write = (sidx // 2) % T_MOD
                 line[channel][t_write % 2][(t_write >> 1) % 64] = (quantize(mf_i), quantize(mf_q))

@@ -85,6 +85,7 @@ module tb_ds_fft #(
   int    beat_mf_i    [0:MAX_BEATS-1];
   int    beat_mf_q    [0:MAX_BEATS-1];
   int    beat_code    [0:MAX_BEATS-1];
+  int    beat_reset   [0:MAX_BEATS-1];
   int    expect_check [0:MAX_BEATS-1];
   int    expect_odd   [0:MAX_BEATS-1];
   int    expect_energy[0:MAX_BEATS-1];
@@ -110,14 +111,15 @@ module tb_ds_fft #(
     if (handle == 0) $fatal(1, "tb_ds_fft: no beats.txt in %s", stim_dir);
     while (beats < MAX_BEATS && $fscanf(
         handle,
-        "%d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d",
         beat_gap[beats],
         beat_channel[beats],
         beat_sidx[beats],
         beat_mf_i[beats],
         beat_mf_q[beats],
-        beat_code[beats]
-    ) == 6) begin
+        beat_code[beats],
+        beat_reset[beats]
+    ) == 7) begin
       beats++;
     end
     $fclose(handle);
@@ -138,6 +140,8 @@ module tb_ds_fft #(
   // ==========================================================================
   // Output scoreboard
   // ==========================================================================
+  int issued = 0;
+  int resets = 0;
   int out_beat = 0;
   int window_left = 0;
   int seen_power[0:BINS-1];
@@ -170,8 +174,12 @@ module tb_ds_fft #(
     out_beat++;
   endtask
 
+  // A reset drops every beat that has not finished its bins
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      out_beat    = issued;
+      window_left = 0;
+    end else begin
       if (window_left > 0) begin
         for (int lane = 0; lane < LANES; lane++) begin
           if (m_bin_valid[lane]) begin
@@ -234,8 +242,19 @@ module tb_ds_fft #(
     rst_n <= 1'b1;
     @(posedge clk);
 
+    // A reset starts five cycles after the previous beat, when its line
+    // sample is written, and the beat after it comes in the first cycle out
+    // of reset.
     for (int beat = 0; beat < beats; beat++) begin
-      repeat (beat_gap[beat] - 1) @(posedge clk);
+      if (beat_reset[beat] != 0) begin
+        repeat (4) @(posedge clk);
+        rst_n <= 1'b0;
+        repeat (3) @(posedge clk);
+        rst_n <= 1'b1;
+        resets++;
+      end else begin
+        repeat (beat_gap[beat] - 1) @(posedge clk);
+      end
       s_valid                   <= 1'b1;
       s_tag                     <= '0;
       s_tag[`MTK_TAG_CH]        <= beat_channel[beat];
@@ -245,6 +264,7 @@ module tb_ds_fft #(
       s_mf_i                    <= beat_mf_i[beat];
       s_mf_q                    <= beat_mf_q[beat];
       @(posedge clk);
+      issued = beat + 1;
       s_valid <= 1'b0;
       s_mf_i  <= 'x;
       s_mf_q  <= 'x;
@@ -260,7 +280,7 @@ module tb_ds_fft #(
     repeat (8) @(posedge clk);
 
     if (compared == 0) fail("no beat with a complete window");
-    $display("tb_ds_fft: %0d beats, %0d compared bin for bin", beats, compared);
+    $display("tb_ds_fft: %0d beats, %0d compared bin for bin, %0d resets", beats, compared, resets);
     if (errors != 0) begin
       $fatal(1, "tb_ds_fft: %0d errors", errors);
     end
