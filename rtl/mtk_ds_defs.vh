@@ -91,4 +91,96 @@
 `define MTK_DS_CAND_EVEN      52:37
 `define MTK_DS_CAND_W         53
 
+// ----------------------------------------------------------------------------
+// Channel states, held by the tracking unit
+// ----------------------------------------------------------------------------
+`define MTK_DS_STATE_W        2
+`define MTK_DS_ST_SEARCH      2'd0
+`define MTK_DS_ST_PULL_IN     2'd1
+`define MTK_DS_ST_TRACK       2'd2
+`define MTK_DS_ST_FRAME       2'd3
+
+// ----------------------------------------------------------------------------
+// Handoff store, one row per channel, written at a detection
+// ----------------------------------------------------------------------------
+`define MTK_DS_HANDOFF_DELAY  16'd8
+`define MTK_DS_HO_SIDX        15:0
+`define MTK_DS_HO_GEN         19:16
+`define MTK_DS_HO_PHASE       26:20
+`define MTK_DS_HO_BIN         33:27
+`define MTK_DS_HO_W           34
+
+// 75 Hz per search bin, in 1/16 of a frequency-word LSB
+`define MTK_DS_BIN_STEP       2048
+
+// ----------------------------------------------------------------------------
+// Slot schedule, clocks after issue unless noted
+// ----------------------------------------------------------------------------
+`define MTK_DS_SEARCH_IN      36
+`define MTK_DS_SEARCH_LAT_MAX 112
+`define MTK_DS_TRACK_IN       36
+`define MTK_DS_TRACK_LAT      16
+`define MTK_DS_FLLH_WRITE_MAX 52
+`define MTK_DS_EV_PHASE_TRACK 4'd8
+`define MTK_DS_EV_PHASE_SYNC  4'd12
+
+// ----------------------------------------------------------------------------
+// Tracking unit and synchronizer
+// ----------------------------------------------------------------------------
+`define MTK_DS_SYMBOL_BEATS   256
+`define MTK_DS_IDLE_SIDX      8'hFF
+`define MTK_DS_CODE_PHASE_W   16
+`define MTK_DS_SYNC_TIMEOUT   7'd24
+`define MTK_DS_PLL_FREQ_SHIFT 16
+`define MTK_DS_HDR_SEL_LSB    86
+`define MTK_DS_HDR_SEL_W      4
+
+// ----------------------------------------------------------------------------
+// APB register map, offsets as in Mintaka-RX unless listed
+// ----------------------------------------------------------------------------
+`define MTK_DS_ID_VALUE       32'h4D544B44
+`define MTK_DS_VERSION_VALUE  32'h00000001
+
+`define MTK_DS_PARAM_CHANNELS 7:0
+`define MTK_DS_PARAM_CODES    15:8
+`define MTK_DS_PARAM_CHIPS    23:16
+
+`define MTK_DS_REG_TABLE      16'h0800
+`define MTK_DS_REG_TABLE_LAST 16'h087C
+`define MTK_DS_TABLE_STRIDE   8
+`define MTK_DS_REG_CH_PHASE   5'h0C
+`define MTK_DS_REG_CH_NOSYNC  5'h1C
+
+// Channel configuration fields
+`define MTK_DS_CFG_ENABLE     0
+`define MTK_DS_CFG_CRC_DROP   3
+`define MTK_DS_CFG_CODE       7:4
+`define MTK_DS_CFG_THRESH     15:8
+`define MTK_DS_CFG_SYNC_ERR   19:16
+`define MTK_DS_CFG_DOT_RUN    23:20
+`define MTK_DS_CFG_MASK       32'h00FF_FFF9
+`define MTK_DS_CFG_RESET      32'h0081_2800
+
+// Channel status fields
+`define MTK_DS_STATUS_BUSY    0
+`define MTK_DS_STATUS_LOCK    1
+`define MTK_DS_STATUS_CFGPEND 3
+`define MTK_DS_STATUS_ACTIVE  4
+`define MTK_DS_STATUS_STATE   6:5
+`define MTK_DS_STATUS_RSSI    15:8
+`define MTK_DS_STATUS_FREQ    31:16
+
+// ----------------------------------------------------------------------------
+// Register RAM row, the Mintaka-RX row with the DS fields above it
+// ----------------------------------------------------------------------------
+// MTK_ROW_SQ_LEVEL holds THRESH, MTK_ROW_RATE stays 0 and MTK_ROW_SQ holds
+// the squelch that the synchronizer reports.
+`define MTK_DS_TGEN_W         8
+`define MTK_DS_RAM_CODE       114:111
+`define MTK_DS_RAM_TGEN       122:115
+`define MTK_DS_RAM_STATE      124:123
+`define MTK_DS_RAM_PHASE      140:125
+`define MTK_DS_RAM_NOSYNC     156:141
+`define MTK_DS_RAM_W          157
+
 `endif
