@@ -11,9 +11,9 @@ MUTANT_RUN     := python3 tools/run_mutants.py
 # ----------------------------------------------------------------------------
 # Elaboration check
 # ----------------------------------------------------------------------------
-ELAB_CMD        = gatesyn lint --top $(TOP) --rules chip --no-latches \
+elab_cmd        = gatesyn lint --top $(1) --rules chip --no-latches \
                   --ours dv/models/macros_blackbox.v --empty-blackboxes \
-                  -f rtl/mtk_rx_top.f
+                  -f rtl/$(1).f
 
 # ----------------------------------------------------------------------------
 # Synthesis and timing
