@@ -3,6 +3,8 @@
 # ============================================================================
 
 TOP            := mtk_rx_top
+DS_TOP         := mtk_ds_search
+TOPS           := $(TOP) $(DS_TOP)
 BUILD          := build
 JOBS           ?= $(shell nproc)
 ONLY           ?=
@@ -14,7 +16,7 @@ TOP_LISTS      := $(wildcard dv/top/tests.list)
 
 .PHONY: ci all lint lint-verilator mutants mutants-draw lint-slang test test-unit test-top elab \
         formal synth pnr pnr-synth pnr-layout pnr-equiv gate-sim coverage mutants \
-        demod-model clean
+        demod-model ds-model clean
 
 all: lint test elab
 
@@ -38,12 +40,16 @@ ci:
 # ----------------------------------------------------------------------------
 lint: lint-verilator lint-slang
 
-lint-verilator:
-	verilator --lint-only -Wall -Irtl --top-module $(TOP) \
-	  rtl/lint_waivers.vlt -f rtl/mtk_rx_top.f dv/models/macros_blackbox.v
+lint-verilator: $(addprefix lint-verilator-,$(TOPS))
 
-lint-slang:
-	slang --top $(TOP) -f rtl/mtk_rx_top.f dv/models/macros_blackbox.v \
+lint-slang: $(addprefix lint-slang-,$(TOPS))
+
+lint-verilator-%:
+	verilator --lint-only -Wall -Irtl --top-module $* \
+	  rtl/lint_waivers.vlt -f rtl/$*.f dv/models/macros_blackbox.v
+
+lint-slang-%:
+	slang --top $* -f rtl/$*.f dv/models/macros_blackbox.v \
 	  -Wextra --error-limit=50
 
 # ----------------------------------------------------------------------------
@@ -61,8 +67,10 @@ test-top:
 # ----------------------------------------------------------------------------
 # Elaboration: no latch, loop, undriven or multiply driven net
 # ----------------------------------------------------------------------------
-elab:
-	$(ELAB_CMD)
+elab: $(addprefix elab-,$(TOPS))
+
+elab-%:
+	$(call elab_cmd,$*)
 
 # ----------------------------------------------------------------------------
 # Mutants: one-line faults on copies of the RTL
@@ -93,6 +101,9 @@ coverage:
 # ----------------------------------------------------------------------------
 demod-model:
 	python3 dv/model/run_model.py
+
+ds-model:
+	python3 dv/model/ds/run_ds_model.py
 
 # ----------------------------------------------------------------------------
 # Synthesis of the full-size design
