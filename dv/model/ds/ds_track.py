@@ -52,7 +52,7 @@ PARAMS = dict(
     rate_limit=0.008,                     # chips per symbol, 125 ppm
     pull_skip=2, pull_prompts=8, pull_timeout=24,
     fll_gain=2.0 ** -9,
-    abandon_factor=1.0, abandon_run=4, floor_leak=2.0 ** -3,
+    abandon_factor=1.0, abandon_run=4, floor_leak=2.0 ** -3, arm_leak=2.0 ** -2,
     track_timeout=24,
     prompt_shift=5,
 )
@@ -90,6 +90,12 @@ DLL_SLOPE = float((discriminator(0.01) - discriminator(-0.01)) / 0.02)
 # Fixed-point helpers
 # ----------------------------------------------------------------------------
 
+# Integer form of the loops: DLL shifts of the Q12 discriminator into the
+# code NCO phase (left) and rate (right), the rate limit in 2^-24 half chip
+# per beat, and the FLL shift of the half-symbol angle (2^-24 turn) into the
+# derotator word (2^-4 header unit)
+FIXED_GAINS = dict(phase_pull=10, phase=8, rate_pull=2, rate=5, rate_limit=1048, fll=20)
+
 CORDIC_ANGLES = np.round(2.0 ** 24 * np.arctan(2.0 ** -np.arange(16)) / (2 * np.pi))
 RECIPROCAL = np.round(256 / (1 + (np.arange(8) + 0.5) / 8))
 
@@ -124,6 +130,11 @@ def normalise(numerator, denominator):
     scaled = np.asarray(numerator, dtype=np.int64) * RECIPROCAL[r].astype(np.int64)
     shift = q - 4
     return np.where(shift >= 0, scaled >> np.maximum(shift, 0), scaled << np.maximum(-shift, 0))
+
+
+def round_shift(value, bits):
+    """Arithmetic shift right with rounding, halves up."""
+    return (np.asarray(value, dtype=np.int64) + (1 << (bits - 1))) >> bits
 
 
 def sat(value, bits):
@@ -236,7 +247,7 @@ def track(samples, handoff, code, symbols, truth=None, params=None, fixed=False)
     processed = np.zeros(count, dtype=int)
     pull_count = np.zeros(count, dtype=int)
     prompts = np.zeros((count, p["pull_prompts"]), dtype=complex)
-    arms = np.zeros((count, 4, 3))
+    arms = np.zeros((count, 3))
     floor = np.zeros(count)
     below = np.zeros(count, dtype=int)
     settle = np.zeros(count, dtype=bool)
@@ -303,10 +314,10 @@ def track(samples, handoff, code, symbols, truth=None, params=None, fixed=False)
         energy = (np.abs(on) ** 2).sum(1)
         if fixed:
             power = lambda v: (np.round(v.real).astype(np.int64) >> 6) ** 2 + (np.round(v.imag).astype(np.int64) >> 6) ** 2
-            energy = (np.round(on.real).astype(np.int64) >> 3) ** 2 + (np.round(on.imag).astype(np.int64) >> 3) ** 2
+            energy = (np.round(on.real).astype(np.int64) >> 5) ** 2 + (np.round(on.imag).astype(np.int64) >> 5) ** 2
             energy = energy.sum(1)
             p_power, e_power, l_power = power(prompt), power(early), power(late)
-            floor_unit = 1.0
+            floor_unit = 0.25
         else:
             p_power, e_power, l_power = np.abs(prompt) ** 2, np.abs(early) ** 2, np.abs(late) ** 2
             floor_unit = 1.0
@@ -325,16 +336,26 @@ def track(samples, handoff, code, symbols, truth=None, params=None, fixed=False)
             e = (e_power - l_power) / np.maximum(e_power + l_power, 1e-30)
         timing = e / DLL_SLOPE
         pulling = state[index] == PULL_IN
-        kp = np.where(pulling, p["dll_kp_pull"], p["dll_kp"])
-        ki = np.where(pulling, p["dll_ki_pull"], p["dll_ki"])
-        drift[index] = np.clip(drift[index] - ki * timing, -p["rate_limit"], p["rate_limit"])
-        if fixed:
-            drift[index] = np.round(drift[index] * 2.0 ** 20) / 2.0 ** 20
         centre = tau[index] + 31.5 * period
-        tau[index] = tau[index] + CHIPS * period - SAMPLES_PER_CHIP * kp * timing
+        if fixed:
+            # phase in 2^-24 half chip, rate in 2^-24 half chip per beat
+            e_q = np.round(e * 4096).astype(np.int64)
+            step = np.where(pulling, e_q << FIXED_GAINS["phase_pull"], e_q << FIXED_GAINS["phase"])
+            rate = np.where(pulling, round_shift(e_q, FIXED_GAINS["rate_pull"]),
+                            round_shift(e_q, FIXED_GAINS["rate"]))
+            limit = FIXED_GAINS["rate_limit"]
+            code_rate = np.clip(np.round(-drift[index] * 2.0 ** 17) + rate, -limit, limit)
+            drift[index] = -code_rate / 2.0 ** 17
+            tau[index] = tau[index] + CHIPS * period - 2.0 * step / 2.0 ** 24
+        else:
+            kp = np.where(pulling, p["dll_kp_pull"], p["dll_kp"])
+            ki = np.where(pulling, p["dll_ki_pull"], p["dll_ki"])
+            drift[index] = np.clip(drift[index] - ki * timing, -p["rate_limit"], p["rate_limit"])
+            tau[index] = tau[index] + CHIPS * period - SAMPLES_PER_CHIP * kp * timing
 
-        slot = (symbol - 1) % 4
-        arms[index, slot] = np.stack([e_power, p_power, l_power], axis=1)
+        powers = np.stack([e_power, p_power, l_power], axis=1).astype(float)
+        arms[index] = np.where((symbol == 1)[:, None], powers,
+                               arms[index] + (powers - arms[index]) * p["arm_leak"])
 
         # pull-in
         pull = index[pulling]
@@ -342,8 +363,11 @@ def track(samples, handoff, code, symbols, truth=None, params=None, fixed=False)
             pull_count[pull] += 1
             use = pull_count[pull] > p["pull_skip"]
             store = pull[use]
-            prompts[store, (pull_count[store] - 1) % p["pull_prompts"]] = prompt[pulling][use]
-            sums = arms[pull].sum(1)
+            kept = prompt[pulling][use]
+            if fixed:
+                kept = sat(np.floor(kept.real / 64), 16) + 1j * sat(np.floor(kept.imag / 64), 16)
+            prompts[store, (pull_count[store] - 1) % p["pull_prompts"]] = kept
+            sums = arms[pull]
             settled = (sums[:, 1] >= sums[:, 0]) & (sums[:, 1] >= sums[:, 2])
             full = pull_count[pull] >= p["pull_skip"] + p["pull_prompts"]
             abandon = below[pull] >= p["abandon_run"]
@@ -363,12 +387,11 @@ def track(samples, handoff, code, symbols, truth=None, params=None, fixed=False)
         keep = ~pulling
         cross = second[keep] * np.conj(first[keep])
         if fixed:
-            turns = cordic_angle(scale16(cross))
+            angle = np.round(cordic_angle(scale16(cross)) * 2.0 ** 24).astype(np.int64)
+            word[following] += round_shift(angle, FIXED_GAINS["fll"]) / 16.0
         else:
             turns = np.angle(cross) / (2 * np.pi)
-        word[following] += p["fll_gain"] * turns * 2 * BAUD / WORD_HZ
-        if fixed:
-            word[following] = np.round(word[following] * 16) / 16
+            word[following] += p["fll_gain"] * turns * 2 * BAUD / WORD_HZ
         error = truth_code_error(following, tau[following] - CHIPS * period[keep])
         squares[following] += np.nan_to_num(error) ** 2
         tracked[following] += 1
@@ -592,10 +615,146 @@ def ds_preamble_end():
     return ds_channel.SYNC_END_SYMBOL + 1
 
 
-def run_point(seed, bursts, ebn0_db, fixed=False, params=None, batch=50, workers=None, **kwargs):
+def run_point(seed, bursts, ebn0_db, fixed=False, params=None, batch=None, workers=None, **kwargs):
+    workers = workers or min(8, os.cpu_count() or 1)
+    batch = batch or min(125, -(-bursts // workers))
     jobs = [(seed * 1000 + k, min(batch, bursts - k * batch), ebn0_db, dict(kwargs), fixed, params)
             for k in range((bursts + batch - 1) // batch)]
-    workers = workers or min(8, os.cpu_count() or 1)
     with ProcessPoolExecutor(workers) as pool:
         parts = list(pool.map(run_batch, jobs))
     return {key: np.concatenate([part[key] for part in parts]) for key in parts[0]}
+
+
+# ----------------------------------------------------------------------------
+# Decision PLL at 150 baud
+# ----------------------------------------------------------------------------
+
+def pll_hold(freqs_hz, ebn0_db=10.0, trials=20, acquire=40, symbols=600, seed=3):
+    """Fraction of trials held by the Mintaka-RX PLL per frequency offset.
+
+    Each trial starts the loop from its reset state on random data with a
+    random phase and the offset, runs the acquisition gains for acquire
+    symbols and the tracking gains after them. A trial is held when it
+    ends locked without a slip.
+    """
+    rng = np.random.default_rng(seed)
+    freqs = np.repeat(np.asarray(freqs_hz, dtype=float), trials)
+    count = len(freqs)
+    backend = demod.Demodulator(count, 0, params=dict(search_timeout=10 ** 9), options=RX_OPTIONS)
+    rows = np.arange(count)
+    amplitude = 4096.0
+    sigma = amplitude / np.sqrt(2 * 10 ** (ebn0_db / 10))
+    start = rng.uniform(0, 2 * np.pi, count)
+    slipped = np.zeros(count, dtype=bool)
+    for m in range(symbols):
+        data = rng.choice([-1.0, 1.0], count)
+        noise = sigma * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+        backend.mf_history[:, 2] = data * amplitude * np.exp(1j * (start + 2 * np.pi * freqs * m / BAUD)) + noise
+        backend.squelch[:] = False
+        backend.track[:] = m >= acquire
+        lengths = [len(events) for events in backend.events]
+        backend.symbol(rows, np.zeros(count), np.zeros(count, dtype=bool))
+        slipped |= np.array([len(events) > before for events, before in zip(backend.events, lengths)])
+    held = ~slipped & backend.locked
+    return held.reshape(-1, trials).mean(1)
+
+
+# ----------------------------------------------------------------------------
+# Figures
+# ----------------------------------------------------------------------------
+
+def theory_ber(ebn0_db):
+    from scipy.stats import norm
+    return float(norm.sf(np.sqrt(2 * 10 ** (ebn0_db / 10))))
+
+
+def implied_ebn0(ber):
+    """Eb/N0 in dB at which coherent BPSK has this bit error rate."""
+    from scipy.stats import norm
+    return float(10 * np.log10(norm.isf(ber) ** 2 / 2))
+
+
+def ber_of(point):
+    return point["errors"].sum() / max(point["compared"].sum(), 1)
+
+
+def figures(quick=False):
+    """Tracking figures as rows of (name, value, target)."""
+    bursts = 100 if quick else 1000
+    rows = []
+
+    # bit error rate over the full offset range, then at the extremes
+    for ebn0 in (4, 5, 6, 7, 8):
+        point = run_point(40 + ebn0, bursts, float(ebn0))
+        ber = ber_of(point)
+        rows.append(("BER at %d dB, %d bits" % (ebn0, point["compared"].sum()),
+                     "%.2e (%.2f dB from theory)" % (ber, ebn0 - implied_ebn0(ber)),
+                     "<= %.2e (Q at %d dB, 1 dB)" % (theory_ber(ebn0 - 1), ebn0 - 1)))
+    point = run_point(50, bursts, 7.0, freq_hz=2400.0, ppm=100.0, payload=64)
+    ber = ber_of(point)
+    rows.append(("BER at 7 dB, +-2.4 kHz, +-100 ppm, %d bits" % point["compared"].sum(),
+                 "%.2e (%.2f dB from theory)" % (ber, 7 - implied_ebn0(ber)),
+                 "<= %.2e" % theory_ber(6.0)))
+    rows.append(("Frames found at 7 dB, extremes", "%.3f" % point["sync"].mean(), "report"))
+    rows.append(("DLL code error at 7 dB, extremes, rms / p99 of last",
+                 "%.3f / %.3f chip" % (np.sqrt(np.nanmean(point["code_error"] ** 2)),
+                                       np.nanpercentile(np.abs(point["code_last"]), 99)),
+                 "report"))
+
+    # pull-in, residual carrier and code error at 10 dB
+    point = run_point(60, bursts, 10.0, phase_slip=0.1)
+    pull = point["pull_in"][point["pull_in"] >= 0]
+    rows.append(("Frames found at 10 dB after handoff", "%.4f" % point["sync"].mean(), ">= 0.99"))
+    rows.append(("Pull-in at 10 dB, median / p99 / max",
+                 "%d / %d / %d symbols" % (np.median(pull), np.percentile(pull, 99), pull.max()),
+                 "report"))
+    load = point["freq_load"][~np.isnan(point["freq_load"])]
+    rows.append(("Carrier after pull-in at 10 dB, rms / p99",
+                 "%.2f / %.2f Hz" % (np.sqrt(np.mean(load ** 2)), np.percentile(np.abs(load), 99)),
+                 "report"))
+    last = np.abs(point["code_last"][point["sync"]])
+    rows.append(("DLL code error at 10 dB, rms / p99 of last",
+                 "%.3f / %.3f chip" % (np.sqrt(np.nanmean(point["code_error"] ** 2)),
+                                       np.nanpercentile(last, 99)), "report"))
+
+    # noise-only handoffs
+    point = run_point(70, bursts, 10.0, noise_only=True, run_symbols=160)
+    reasons = point["end_reason"]
+    rows.append(("False frame starts, noise handoffs", "%d of %d" % (point["sync"].sum(), len(reasons)),
+                 "0"))
+    rows.append(("Noise handoffs abandoned by the rule", "%.3f" % np.mean(reasons == "abandon"),
+                 "report"))
+    blind = point["end_symbol"]
+    rows.append(("Noise handoff back in SEARCH, median / p99 / max",
+                 "%d / %d / %d symbols" % (np.median(blind), np.percentile(blind, 99), blind.max()),
+                 "report"))
+
+    # integer form against float
+    float_point = run_point(80, bursts, 6.0)
+    fixed_point = run_point(80, bursts, 6.0, fixed=True)
+    loss = implied_ebn0(ber_of(float_point)) - implied_ebn0(ber_of(fixed_point))
+    rows.append(("Integer form at 6 dB, BER float / integer",
+                 "%.2e / %.2e (%.2f dB)" % (ber_of(float_point), ber_of(fixed_point), loss),
+                 "<= 0.1 dB"))
+
+    # decision PLL at 150 baud
+    freqs = np.arange(0.0, 21.0, 1.0)
+    held = pll_hold(freqs, 10.0, trials=10 if quick else 50)
+    rows.append(("PLL hold at 10 dB, all trials held up to",
+                 "%.0f Hz" % freqs[np.argmin(held >= 1.0) - 1] if (held < 1).any() else ">= 20 Hz",
+                 "report"))
+    return rows
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--figures", action="store_true", help="print the tracking figures")
+    parser.add_argument("--quick", action="store_true", help="100 bursts per point")
+    args = parser.parse_args()
+    if args.figures:
+        for name, value, target in figures(args.quick):
+            print("%-58s %-34s %s" % (name, value, target))
+
+
+if __name__ == "__main__":
+    main()
