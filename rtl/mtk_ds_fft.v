@@ -31,7 +31,7 @@ module mtk_ds_fft (
   localparam BIN_W = `MTK_DS_BIN_W;
   localparam ENERGY_W = `MTK_DS_ENERGY_W;
   localparam SQUARE_W = 2 * Q_W;
-  localparam SQUARES_W = SQUARE_W + 3;
+  localparam SQUARE_SUM_W = SQUARE_W + 3;
   localparam TAU_W = 4;
   localparam LANE_POINTS = POINTS / LANES;
 
@@ -86,6 +86,8 @@ module mtk_ds_fft (
 
   wire [POINTS*SAMPLE_W-1:0] despread;
 
+  // A line sample of -8 would negate to itself, but the quantizer limits
+  // samples to 7 in magnitude, so only an incomplete window can hold one.
   genvar point;
   generate
     for (point = 0; point < POINTS; point = point + 1) begin : g_despread
@@ -140,7 +142,6 @@ module mtk_ds_fft (
     end
   end
 
-
   reg [CTL_W-1:1] point_ctl_reg;
   reg             point_valid_reg;
 
@@ -156,16 +157,17 @@ module mtk_ds_fft (
     point_ctl_reg <= {odd_reg, select_tau_reg};
   end
 
-  wire [            CTL_W-1:0] point_ctl = {point_ctl_reg, point_valid_reg};
-  wire [LANES*2*DOUBLED_W-1:0] point_data;
-  wire [     LANES*2*TW_W-1:0] point_twiddle;
-  wire [  LANES*SQUARES_W-1:0] point_squares;
+  wire [             CTL_W-1:0] point_ctl = {point_ctl_reg, point_valid_reg};
+  wire [ LANES*2*DOUBLED_W-1:0] point_data;
+  wire [      LANES*2*TW_W-1:0] point_twiddle;
+  wire [LANES*SQUARE_SUM_W-1:0] point_squares;
 
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_select
       localparam [1:0] LANE_DIGIT = lane;
-      wire [LANE_POINTS*SAMPLE_W-1:0] lane_points = despread_reg[lane*LANE_POINTS*SAMPLE_W+:LANE_POINTS*SAMPLE_W];
+      localparam LANE_W = LANE_POINTS * SAMPLE_W;
+      wire [LANE_W-1:0] lane_points = despread_reg[lane*LANE_W+:LANE_W];
       wire [SAMPLE_W-1:0] sample = lane_points[select_tau_reg*SAMPLE_W+:SAMPLE_W];
       wire [TW_ADDR_W-1:0] address = odd_reg ? {1'b0, LANE_DIGIT, select_tau_reg} :
           {TW_ADDR_W{1'b0}};
@@ -196,22 +198,25 @@ module mtk_ds_fft (
 
       assign point_data[lane*2*DOUBLED_W+:2*DOUBLED_W] = {despread_q, 1'b0, despread_i, 1'b0};
       assign point_twiddle[lane*2*TW_W+:2*TW_W] = {twiddle_imag_reg, twiddle_real_reg};
-      assign point_squares[lane*SQUARES_W+:SQUARES_W] = {3'b000, square_i} + {3'b000, square_q};
+      wire [SQUARE_SUM_W-1:0] square_sum = {{(SQUARE_SUM_W - SQUARE_W) {1'b0}}, square_i} +
+          {{(SQUARE_SUM_W - SQUARE_W) {1'b0}}, square_q};
+
+      assign point_squares[lane*SQUARE_SUM_W+:SQUARE_SUM_W] = square_sum;
     end
   endgenerate
 
   // ==========================================================================
   // Window energy
   // ==========================================================================
-  wire [SQUARES_W-1:0] squares_sum = point_squares[0+:SQUARES_W] +
-      point_squares[SQUARES_W+:SQUARES_W] + point_squares[2*SQUARES_W+:SQUARES_W] +
-      point_squares[3*SQUARES_W+:SQUARES_W];
+  wire [SQUARE_SUM_W-1:0] squares_sum = point_squares[0+:SQUARE_SUM_W] +
+      point_squares[SQUARE_SUM_W+:SQUARE_SUM_W] + point_squares[2*SQUARE_SUM_W+:SQUARE_SUM_W] +
+      point_squares[3*SQUARE_SUM_W+:SQUARE_SUM_W];
   wire point_first = (point_ctl[CTL_TAU_LSB+:TAU_W] == {TAU_W{1'b0}});
   wire point_last = (point_ctl[CTL_TAU_LSB+:TAU_W] == {TAU_W{1'b1}});
   reg [ENERGY_W-1:0] energy_sum_reg;
   reg [ENERGY_W-1:0] energy_reg;
   wire [ENERGY_W-1:0] energy_total = (point_first ? {ENERGY_W{1'b0}} : energy_sum_reg) +
-      {{(ENERGY_W - SQUARES_W) {1'b0}}, squares_sum};
+      {{(ENERGY_W - SQUARE_SUM_W) {1'b0}}, squares_sum};
 
   always @(posedge clk) begin
     if (point_ctl[CTL_VALID]) begin

@@ -144,15 +144,17 @@ module mtk_ds_line #(
   // ==========================================================================
   // Line array, one write and eight reads per slot
   // ==========================================================================
-  wire              write_now = phase_reg[WRITE_PHASE] && write_reg;
-  wire              array_en = write_now || read_phase;
-  wire              array_we = write_now;
-  wire [ADDR_W-1:0] array_addr;
-  wire [ ROW_W-1:0] array_wdata = {ROW_SAMPLES{sample_reg}};
-  wire [ ROW_W-1:0] array_wmask;
-  wire [ ROW_W-1:0] array_rdata;
+  wire                 write_now = phase_reg[WRITE_PHASE] && write_reg;
+  wire                 array_en = write_now || read_phase;
+  wire                 array_we = write_now;
+  wire [   ADDR_W-1:0] array_addr;
+  wire [    ROW_W-1:0] array_wdata = {ROW_SAMPLES{sample_reg}};
+  wire [    ROW_W-1:0] array_wmask;
+  wire [    ROW_W-1:0] array_rdata;
 
-  assign array_addr = write_now ? {channel_reg, write_parity_reg, write_pos_reg[POS_W-1:ROW_SEL_W]} :
+  wire [ROW_SEL_W-1:0] write_row = write_pos_reg[POS_W-1:ROW_SEL_W];
+
+  assign array_addr = write_now ? {channel_reg, write_parity_reg, write_row} :
       {channel_reg, read_parity_reg, read_row_reg};
   assign array_wmask = {{(ROW_W - SAMPLE_W) {1'b0}}, {SAMPLE_W{1'b1}}} <<
       (write_pos_reg[ROW_SEL_W-1:0] * SAMPLE_W);
