@@ -4,18 +4,20 @@
 `include "mtk_ds_defs.vh"
 
 module mtk_ds_fft_checker #(
-    parameter FFT_LAT = 29,
-    parameter X_START = 28
+    parameter FFT_LAT    = 29,
+    parameter WIDE_START = 20,
+    parameter X_START    = 28
 ) (
     input wire                                   clk,
     input wire                                   rst_n,
     input wire                                   s_valid,
     input wire                                   select_valid,
+    input wire                                   wide_valid,
     input wire                                   x_valid,
     input wire                                   m_start,
-    input wire [                `MTK_DS_TAG_W-1:0] m_tag,
-    input wire [                `MTK_DS_LANES-1:0] m_bin_valid,
-    input wire [  `MTK_DS_LANES*`MTK_DS_BIN_W-1:0] m_bin_index
+    input wire [              `MTK_DS_TAG_W-1:0] m_tag,
+    input wire [              `MTK_DS_LANES-1:0] m_bin_valid,
+    input wire [`MTK_DS_LANES*`MTK_DS_BIN_W-1:0] m_bin_index
 );
 
   localparam SLOT = `MTK_SLOT_CYCLES;
@@ -72,6 +74,10 @@ module mtk_ds_fft_checker #(
   assert property (select_valid == (|history[1+:SLOT]))
   else $error("mtk_ds_fft: point selection out of its 16 cycles at %0t", $time);
 
+  a_swap_occupancy :
+  assert property (wide_valid == (|history[WIDE_START+:SLOT]))
+  else $error("mtk_ds_fft: wide swap output out of its 16 cycles at %0t", $time);
+
   a_output_occupancy :
   assert property (x_valid == (|history[X_START+:SLOT]))
   else $error("mtk_ds_fft: last butterfly out of its 16 cycles at %0t", $time);
@@ -98,12 +104,12 @@ module mtk_ds_fft_checker #(
   // ==========================================================================
   // Kept bins of each beat, once each
   // ==========================================================================
-  wire [`MTK_SIDX_W-1:0] m_index = m_tag[`MTK_TAG_SIDX];
-  reg     [BINS-1:0] seen;
-  reg                odd_half;
-  integer            lane;
-  integer            bin;
-  integer            count;
+  wire    [`MTK_SIDX_W-1:0] m_index = m_tag[`MTK_TAG_SIDX];
+  reg     [       BINS-1:0] seen;
+  reg                       odd_half;
+  integer                   lane;
+  integer                   bin;
+  integer                   count;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -143,13 +149,15 @@ module mtk_ds_fft_checker #(
 endmodule
 
 bind mtk_ds_fft mtk_ds_fft_checker #(
-    .FFT_LAT(FFT_LAT),
-    .X_START(X_START)
+    .FFT_LAT   (FFT_LAT),
+    .WIDE_START(WIDE_START),
+    .X_START   (X_START)
 ) u_ds_fft_checker (
     .clk         (clk),
     .rst_n       (rst_n),
     .s_valid     (s_valid),
     .select_valid(select_active_reg),
+    .wide_valid  (wide_ctl[CTL_VALID]),
     .x_valid     (x_ctl[CTL_VALID]),
     .m_start     (m_start),
     .m_tag       (m_tag),
