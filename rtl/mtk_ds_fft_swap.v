@@ -22,9 +22,9 @@ module mtk_ds_fft_swap #(
   // The word of lane L at beat time 4 T1 + T0 leaves in the lane of its time
   // digit (T0 for a stride of 1, T1 for 4), with that digit replaced by L,
   // SWAP_LAT cycles later. Lane L is delayed by L x STRIDE before the switch
-  // and output lane L' by (3 - L') x STRIDE after it. Each switch input
-  // follows the beat time of its own lane, so beats can follow one another
-  // at any spacing of 16 cycles or more.
+  // and output lane L' by (3 - L') x STRIDE after it. The switch of output
+  // lane L' is set by the beat time of L' x STRIDE cycles back, so beats can
+  // follow one another at any spacing of 16 cycles or more.
   localparam LANES = `MTK_DS_LANES;
   localparam TAU_LSB = 1;
   localparam DIGIT_LSB = (STRIDE == 1) ? TAU_LSB : TAU_LSB + 2;
