@@ -71,8 +71,11 @@ Module                  Parameter            Mintaka-DS value            What it
 ``mtk_ctx_engine``      none                 n/a                         Issues the 86-bit tag, which the top
                                                                          widens (section 3)
 ``mtk_agc``             ``TAG_W``            ``MTK_DS_TAG_W``            Tag width
-``mtk_derotator``       ``TAG_W``            ``MTK_DS_TAG_W``            Tag width. Its FLL history is
-                                                                         written by the tracking unit
+``mtk_derotator``       ``TAG_W``,           ``MTK_DS_TAG_W``, 1         Tag width. Its FLL history is
+                        ``HISTORY_COUNT``                                written by the tracking unit.
+                                                                         With ``HISTORY_COUNT`` it counts
+                                                                         samples since the last clear or
+                                                                         REACQ (section 7.1)
 ``mtk_decimator``       ``TAG_W``,           ``MTK_DS_TAG_W``, 0         Without the CIC the unit has no
                         ``USE_CIC``                                      bank and forms the D = 1 result
                                                                          directly, y = sat((x + 2) >> 2)
@@ -105,7 +108,7 @@ Module                  Parameter            Mintaka-DS value            What it
 ======================  ===================  ==========================  ====================================
 
 Defaults: ``TAG_W`` = ``MTK_TAG_W``, ``USE_CIC`` = 1, ``BAND_EDGE`` = 1,
-``FREQ_SHIFT`` = 10, ``HDR_SEL_LSB`` = 59, ``HDR_SEL_W`` = 2,
+``FREQ_SHIFT`` = 10, ``HISTORY_COUNT`` = 0, ``HDR_SEL_LSB`` = 59, ``HDR_SEL_W`` = 2,
 ``SEARCH_TIMEOUT`` = 127, ``REACQ_IDLE`` = 0, ``DS_MAP`` = 0.
 
 ``REACQ_IDLE`` is needed because the squelch of Mintaka-DS follows the
@@ -367,7 +370,9 @@ track       ``mtk_ctx_bank``, SRAM        State, code NCO phase and rate, DLL
                                           integrator, pull-in count and prompt
                                           store, pull-in phase, floor, abandon
                                           and timeout counts, CLIP since the
-                                          last result, GEN
+                                          last result, GEN, and the FLL
+                                          corrections of the two samples
+                                          before the newest (2 x 18 bits)
 corr        ``mtk_ctx_bank``, SRAM        Matched-filter history for the Farrow
                                           interpolator, prompt, early and late
                                           sums, half prompt, previous
@@ -389,7 +394,18 @@ The tracking unit writes one FLL history row per beat in the format of the
 Mintaka-RX microarchitecture, section 7 (``MTK_FLLH_*``): the corrections of
 the newest three samples in 1/16 of a frequency-word LSB, the SIDX of the
 newest and the GEN. Every beat of Mintaka-DS is a sample, so the derotator
-adds the entry of sample n - 3 at sample n. The entries are zero in SEARCH,
+adds the entry of sample n - 3 at sample n. Because the derotator reads
+only the newest row, and the channel's beats can be far apart, every row
+carries the corrections of the two samples before the newest, which the
+tracking unit keeps in its track row.
+
+Mintaka-RX drops every entry for a sample n below 3, with n the 16-bit
+SIDX, which also drops the entries written just before SIDX wraps. A
+handoff's carrier is a single entry, so a handoff at SIDX 65533 to 65535
+would be lost. With ``HISTORY_COUNT`` = 1 the derotator keeps a 2-bit
+saturating count of samples since the last clear or REACQ in its nco row
+and drops an entry only while that count shows it predates them, with
+SIDX compared modulo 2^16. The entries are zero in SEARCH,
 the handoff's carrier (2,048 units per bin) at the beat that takes the
 handoff, the pull-in estimate at the beat that ends the pull-in, and the
 FLL correction at every symbol in TRACK and FRAME. The derotator zeroes its
@@ -603,10 +619,16 @@ section 9.2, with the changes below.
 * Configuration read, phase 2. The op compares TGEN of the row with the
   generation of the row's CODE in R + 1. When they differ it writes the new
   generation in R + 2 and raises ``clear_req_valid`` for the channel in
-  R + 1 (phase 3). The context engine takes the request after the commit of
-  that cycle, so the clear applies at the channel's next beat.
+  R + 1 (phase 3). The request meets the context engine's commit of the
+  same channel in that cycle. When that commit issues a clear, the request
+  is dropped, because the beat already restarts the channel with the new
+  chips. Otherwise it is kept and the clear applies at the channel's next
+  beat. The context engine's checker asserts both outcomes.
 * APB CFG write with strobe 0 set, phase 5 or 13. The op sets TGEN to the
-  generation of the written CODE. When CODE changes on an enabled channel it
+  generation of the written CODE only when the write clears the channel
+  (CODE changed on an enabled channel, or ENABLE set), so a write that
+  changes neither leaves a pending table-write clear in place. When CODE
+  changes on an enabled channel it
   raises ``clear_req_valid`` in R + 1 (phase 6 or 14), as a CMD.CLEAR does,
   so the first beat that leaves the input FIFO after completion is a clear
   and reads the new CODE.
@@ -616,9 +638,12 @@ section 9.2, with the changes below.
   so the register is never full when a strobe arrives, which the checker
   asserts.
 
-``clear_req_valid`` therefore comes at phases 3, 6 and 14, from one op each,
-and never meets a commit of the context engine in the same cycle as its
-effect. A CMD.CLEAR and a CODE change in the same write raise one request.
+``clear_req_valid`` therefore comes at phases 3, 6 and 14, from one op each.
+Only the request of phase 3 meets a commit, with the rule above. A
+CMD.CLEAR and a CODE change in the same write raise one request. The 8-bit
+generation is exact while fewer than 256 writes to one entry fall between
+two beats of a channel that uses it, which the datasheet makes a software
+rule.
 
 11 Clears and reset
 ===================

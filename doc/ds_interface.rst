@@ -511,11 +511,13 @@ decisions that those chips gave, or aborted by the clear. A frame still in
 progress at the clear is aborted and counted in ``ABT_CNT.CLEAR``.
 
 The comparison is exact when fewer than 256 writes to the entry fall
-between two beats of the channel, which holds for any APB traffic while
-the channel receives beats at its nominal rate (one per 2,048 clocks, at
-most 256 accesses of 8 clocks). Every ``CFG`` write with strobe 0 set,
-the enable included, sets the channel's generation to that of its written
-entry, so an enable never clears for a table write made before it.
+between two beats of a channel that uses it. Software must not write one
+entry 256 times or more between two such beats, because the clear can then
+be missed. A ``CFG`` write with strobe 0 set loads the channel's
+generation from its written entry only when the write clears the channel
+itself (CODE changed on an enabled channel, or ENABLE set), so an enable
+never clears a second time for a table write made before it, and a write
+that changes neither leaves a pending table-write clear in place.
 
 11.3 Channel states
 -------------------
@@ -539,8 +541,10 @@ TRACK        FRAME        At b + 8, where b carries the symbol at which the
                           sync word is found
 TRACK        SEARCH       At b + 8, where b carries a symbol at which the
                           detection is abandoned, the phase lock is lost,
-                          a cycle slip is seen, or no alternating decision
-                          has been seen for 24 symbols
+                          a cycle slip is seen, or 23 symbols have passed
+                          without a sync word since the last symbol with
+                          SETTLE or with a dotting run (the synchronizer's
+                          search timeout of 24 symbols)
 FRAME        SEARCH       At b + 8, where b carries the symbol at which the
                           frame ends or is aborted (section 9)
 any          SEARCH       At a clear
@@ -583,12 +587,20 @@ Two writes to one entry before the channel's next  One clear
 beat
 Code table write and a CODE change of one channel  One clear, at the first
 before its next beat                               beat after the CODE write
+Code table write seen at the configuration read    One clear
+of a beat that is itself a clear (clear command,
+CODE change or enable)
+CFG write that changes neither CODE nor ENABLE     The table-write clear
+and a pending table-write clear                    still applies
 CFG write that changes CODE and a clear command    One clear
 before the next beat
 CFG write that changes CODE and ENABLE 0 to 1      One init clear with the new
                                                    entry
-NOSYNC_CNT increment and a clear of the counter    The increment comes first
-in the same slot                                   and is cleared
+NOSYNC_CNT increment (op at phase 9) and a        An op at phase 5 of that
+write that clears the counter in the same slot     slot comes first, so the
+                                                   counter reads 1. An op at
+                                                   phase 13 comes after and
+                                                   clears it
 Search detection and a clear of the channel        The handoff is discarded,
 before the detection's beat b + 8                  the channel stays in SEARCH
 Abandon of a detection and sync found at the same  No sync found: the symbol
