@@ -596,7 +596,7 @@ CFG write that changes CODE and a clear command    One clear
 before the next beat
 CFG write that changes CODE and ENABLE 0 to 1      One init clear with the new
                                                    entry
-NOSYNC_CNT increment (op at phase 9) and a        An op at phase 5 of that
+NOSYNC_CNT increment (op at phase 9) and a         An op at phase 5 of that
 write that clears the counter in the same slot     slot comes first, so the
                                                    counter reads 1. An op at
                                                    phase 13 comes after and
