@@ -132,7 +132,10 @@ highest P, and among equal powers the one with the lowest k.
 ---------------
 
 The window energy of an even half is E = sum over n of dI(n)^2 + dQ(n)^2,
-13 bits. On white noise the expected bin power is 4 E before the power
+13 bits. Both halves of a hypothesis read the same window, so their E is
+the same. The widths of sections 2.4 to 2.6 hold for samples within -7 to
+7, which every written sample is. A window that is not complete can hold
+other values, and its results are never used. On white noise the expected bin power is 4 E before the power
 shift, so the floor in units of 2^-F of P (F = ``MTK_DS_FLOOR_FRAC``) is
 measured as
 
