@@ -4,12 +4,14 @@
 `include "mtk_defs.vh"
 
 module mtk_derotator #(
-    parameter NUM_CHANNELS = 128
+    parameter NUM_CHANNELS  = 128,
+    parameter TAG_W         = `MTK_TAG_W,
+    parameter HISTORY_COUNT = 0
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
     input  wire                   s_valid,
-    input  wire [ `MTK_TAG_W-1:0] s_tag,
+    input  wire [      TAG_W-1:0] s_tag,
     input  wire [`MTK_SIDE_W-1:0] s_side,
     input  wire [ `MTK_AGC_W-1:0] s_i,
     input  wire [ `MTK_AGC_W-1:0] s_q,
@@ -17,7 +19,7 @@ module mtk_derotator #(
     output wire [  `MTK_CH_W-1:0] fll_rd_channel,
     input  wire [`MTK_FLLH_W-1:0] fll_rd_data,
     output wire                   m_valid,
-    output wire [ `MTK_TAG_W-1:0] m_tag,
+    output wire [      TAG_W-1:0] m_tag,
     output wire [`MTK_SIDE_W-1:0] m_side,
     output wire [ `MTK_ROT_W-1:0] m_i,
     output wire [ `MTK_ROT_W-1:0] m_q
@@ -82,7 +84,7 @@ module mtk_derotator #(
   // ==========================================================================
   // Input capture
   // ==========================================================================
-  reg [ `MTK_TAG_W-1:0] tag_reg;
+  reg [      TAG_W-1:0] tag_reg;
   reg [`MTK_SIDE_W-1:0] side_in_reg;
   reg [       IN_W-1:0] i_reg;
   reg [       IN_W-1:0] q_reg;
@@ -142,12 +144,17 @@ module mtk_derotator #(
 
   wire [ SIDX_W-1:0] s_sample_index = s_tag[`MTK_TAG_SIDX];
 
+  // With HISTORY_COUNT the skip count alone drops the entries that predate a
+  // restart, so an entry is taken across the SIDX wrap. Without it, samples 0
+  // to 2 after every wrap also drop their entry, as Mintaka-RX does.
+  wire history_old = (HISTORY_COUNT != 0) || (s_sample_index >= FLL_DELAY);
+
   always @(posedge clk) begin
     if (s_valid) begin
       target0_reg     <= s_sample_index - FLL_DELAY;
       target1_reg     <= s_sample_index - FLL_DELAY + 16'd1;
       target2_reg     <= s_sample_index - FLL_DELAY + 16'd2;
-      history_old_reg <= (s_sample_index >= FLL_DELAY);
+      history_old_reg <= history_old;
     end
   end
 

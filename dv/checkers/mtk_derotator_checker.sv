@@ -3,16 +3,18 @@
 // ============================================================================
 `include "mtk_defs.vh"
 
-module mtk_derotator_checker (
+module mtk_derotator_checker #(
+    parameter TAG_W = `MTK_TAG_W
+) (
     input wire                   clk,
     input wire                   rst_n,
     input wire                   s_valid,
-    input wire [ `MTK_TAG_W-1:0] s_tag,
+    input wire [      TAG_W-1:0] s_tag,
     input wire [`MTK_SIDE_W-1:0] s_side,
     input wire                   fll_rd_en,
     input wire [  `MTK_CH_W-1:0] fll_rd_channel,
     input wire                   m_valid,
-    input wire [ `MTK_TAG_W-1:0] m_tag,
+    input wire [      TAG_W-1:0] m_tag,
     input wire [`MTK_SIDE_W-1:0] m_side,
     input wire                   history_check,
     input wire                   fll_due,
@@ -75,7 +77,8 @@ module mtk_derotator_checker (
   assert property (history_read_ok)
   else $error("mtk_derotator: history not read with the sample at %0t", $time);
 
-  // With GEN matching, n >= 3 and no skip, the row holds the entry of n - 3
+  // With GEN matching, no skip and n >= 3 unless counting, the row holds the
+  // entry of n - 3
   a_history_entry :
   assert property (history_check && fll_due |-> fll_present)
   else $error("mtk_derotator: history row lacks the entry of sample n - 3 at %0t", $time);
@@ -96,7 +99,9 @@ module mtk_derotator_checker (
 
 endmodule
 
-bind mtk_derotator mtk_derotator_checker u_derotator_checker (
+bind mtk_derotator mtk_derotator_checker #(
+    .TAG_W(TAG_W)
+) u_derotator_checker (
     .clk           (clk),
     .rst_n         (rst_n),
     .s_valid       (s_valid),

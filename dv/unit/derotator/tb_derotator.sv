@@ -6,7 +6,9 @@
 `include "slot_source.svh"
 
 module tb_derotator #(
-    parameter NUM_CHANNELS = 8
+    parameter NUM_CHANNELS  = 8,
+    parameter TAG_W         = `MTK_TAG_W,
+    parameter HISTORY_COUNT = 0
 );
 
   localparam SLOT = `MTK_SLOT_CYCLES;
@@ -25,7 +27,7 @@ module tb_derotator #(
 
   reg                    rst_n;
   reg                    s_valid;
-  reg  [ `MTK_TAG_W-1:0] s_tag;
+  reg  [      TAG_W-1:0] s_tag;
   reg  [`MTK_SIDE_W-1:0] s_side;
   reg  [ `MTK_AGC_W-1:0] s_i;
   reg  [ `MTK_AGC_W-1:0] s_q;
@@ -33,13 +35,15 @@ module tb_derotator #(
   wire [  `MTK_CH_W-1:0] fll_rd_channel;
   reg  [`MTK_FLLH_W-1:0] fll_rd_data;
   wire                   m_valid;
-  wire [ `MTK_TAG_W-1:0] m_tag;
+  wire [      TAG_W-1:0] m_tag;
   wire [`MTK_SIDE_W-1:0] m_side;
   wire [ `MTK_ROT_W-1:0] m_i;
   wire [ `MTK_ROT_W-1:0] m_q;
 
   mtk_derotator #(
-      .NUM_CHANNELS(NUM_CHANNELS)
+      .NUM_CHANNELS (NUM_CHANNELS),
+      .TAG_W        (TAG_W),
+      .HISTORY_COUNT(HISTORY_COUNT)
   ) dut (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -62,7 +66,7 @@ module tb_derotator #(
   // History row stub and output capture
   // ==========================================================================
   typedef struct {
-    bit [`MTK_TAG_W-1:0]  tag;
+    bit [TAG_W-1:0]       tag;
     bit [`MTK_SIDE_W-1:0] side;
     int                   i;
     int                   q;
@@ -126,12 +130,20 @@ module tb_derotator #(
   int skipped = 0;
   int uniform_pct;
   int exact_checks = 0;
+  bit oldest_only = 1'b0;
+  int wrap_applied = 0;
+  int wrap_dropped = 0;
 
   // Correction that the FLL would have written for a sample
   function automatic int correction(int ch, int gen, int sample);
     int hash;
     hash = (sample * 7919 + ch * 613 + gen * 97) % 801;
     return correction_bias + hash - 400;
+  endfunction
+
+  // Sample index of a history entry, modulo 2^16 when the unit counts samples
+  function automatic int entry_sample(int sample);
+    return (HISTORY_COUNT != 0) ? (sample & 16'hFFFF) : sample;
   endfunction
 
   function automatic int clamp_error(int value);
@@ -151,12 +163,13 @@ module tb_derotator #(
     gen = tag[`MTK_TAG_GEN];
     gen_ok = ($urandom_range(99) >= stale_pct);
     if (!gen_ok) gen = (gen + $urandom_range(15, 1)) % 16;
-    newest = n - 3 + $urandom_range(2);
-    if (newest < 0) newest = $urandom_range(2);
+    newest = n - 3 + (oldest_only ? 0 : $urandom_range(2));
+    if (HISTORY_COUNT != 0) newest = entry_sample(newest);
+    else if (newest < 0) newest = $urandom_range(2);
     row = '0;
     row[`MTK_FLLH_ERR0] = clamp_error(correction(ch, gen, newest));
-    row[`MTK_FLLH_ERR1] = clamp_error(correction(ch, gen, newest - 1));
-    row[`MTK_FLLH_ERR2] = clamp_error(correction(ch, gen, newest - 2));
+    row[`MTK_FLLH_ERR1] = clamp_error(correction(ch, gen, entry_sample(newest - 1)));
+    row[`MTK_FLLH_ERR2] = clamp_error(correction(ch, gen, entry_sample(newest - 2)));
     row[`MTK_FLLH_SIDX] = newest;
     row[`MTK_FLLH_GEN] = gen;
     return row;
@@ -204,7 +217,12 @@ module tb_derotator #(
     int exact_i;
     int exact_q;
     result_t seen;
+    bit [TAG_W-1:0] wide_tag;
 
+    // Bits above the Mintaka-RX tag are random and must be handed on
+    wide_tag = '0;
+    if (TAG_W > `MTK_TAG_W) wide_tag = {$urandom, $urandom, $urandom, $urandom};
+    wide_tag[`MTK_TAG_W-1:0] = tag;
     n = tag[`MTK_TAG_SIDX];
     row_pending = history_row(ch, tag, gen_ok);
     channel_pending = ch;
@@ -216,12 +234,15 @@ module tb_derotator #(
       if (skip_left[ch] > 0) begin
         skip_left[ch]--;
         skipped++;
-      end else if (gen_ok && n >= 3) begin
-        freq_word[ch] += clamp_error(correction(ch, tag[`MTK_TAG_GEN], n - 3));
+      end else if (gen_ok && (HISTORY_COUNT != 0 || n >= 3)) begin
+        if (n < 3) wrap_applied++;
+        freq_word[ch] += clamp_error(correction(ch, tag[`MTK_TAG_GEN], entry_sample(n - 3)));
         if (freq_word[ch] > FREQ_LIMIT) freq_word[ch] = FREQ_LIMIT;
         if (freq_word[ch] < -FREQ_LIMIT) freq_word[ch] = -FREQ_LIMIT;
         if (freq_word[ch] == FREQ_LIMIT || freq_word[ch] == -FREQ_LIMIT) at_limit++;
         applied++;
+      end else if (gen_ok && n < 3) begin
+        wrap_dropped++;
       end
     end
     angle = 2.0 * PI * $itor(phase_word[ch]) / $itor(1 << PHASE_W);
@@ -236,13 +257,14 @@ module tb_derotator #(
 
     side = {$urandom, $urandom};
     s_valid <= 1'b1;
-    s_tag   <= tag;
+    s_tag   <= wide_tag;
     s_side  <= side;
     s_i     <= i[`MTK_AGC_W-1:0];
     s_q     <= q[`MTK_AGC_W-1:0];
     @(posedge clk);
     s_valid <= 1'b0;
-    s_tag   <= {$urandom, $urandom, $urandom};
+    s_tag   <= (TAG_W > `MTK_TAG_W) ? {$urandom, $urandom, $urandom, $urandom} :
+                                      {$urandom, $urandom, $urandom};
     s_i     <= $urandom;
     s_q     <= $urandom;
     if ($urandom_range(999) < reset_pmil) begin
@@ -267,7 +289,7 @@ module tb_derotator #(
     seen = results.pop_front();
     last_seen_i = seen.i;
     last_seen_q = seen.q;
-    if (seen.tag != tag) fail(ch, $sformatf("tag %h, expected %h", seen.tag, tag));
+    if (seen.tag != wide_tag) fail(ch, $sformatf("tag %h, expected %h", seen.tag, wide_tag));
     if (seen.side[9:0] != side[9:0]) fail(ch, "RSSI, SQ or CLIP not handed on");
     freq_field = $signed(seen.side[`MTK_SIDE_FREQ]);
     if (freq_field != (freq_word[ch] >>> FREQ_FRAC)) begin
@@ -344,6 +366,35 @@ module tb_derotator #(
       end
       random_sample(i, q);
       beat(ch, tag, i, q);
+    end
+  endtask
+
+  // Samples across the SIDX wrap, each row holding sample n - 3 as its newest
+  task automatic run_wrap(int channels, int rounds, int rate_mode);
+    int i;
+    int q;
+    bit [`MTK_RATE_W-1:0] rate;
+    oldest_only = 1'b1;
+    stale_pct   = 0;
+    for (int r = 0; r < rounds; r++) begin
+      for (int ch = 0; ch < channels; ch++) begin
+        rate = (rate_mode == 3) ? $urandom_range(2) : rate_mode;
+        random_sample(i, q);
+        beat(ch, source.clear_beat(ch, rate), i, q);
+      end
+      for (int k = 0; k < 6; k++) begin
+        for (int ch = 0; ch < channels; ch++) begin
+          random_sample(i, q);
+          beat(ch, source.next_beat(ch, 1'b0, 1'b0), i, q);
+        end
+      end
+      for (int ch = 0; ch < channels; ch++) source.sidx[ch] = 16'hFFF0 + $urandom_range(8);
+      for (int k = 0; k < 120; k++) begin
+        for (int ch = 0; ch < channels; ch++) begin
+          random_sample(i, q);
+          beat(ch, source.next_beat(ch, 1'b0, 1'b0), i, q);
+        end
+      end
     end
   endtask
 
@@ -449,6 +500,7 @@ module tb_derotator #(
     case (scenario)
       "random":    run_random(channels, beats, rate);
       "frequency": run_frequency(channels);
+      "wrap":      run_wrap(channels, beats, rate);
       default:     $fatal(1, "unknown scenario %s", scenario);
     endcase
 
@@ -458,6 +510,14 @@ module tb_derotator #(
     if (exact_checks == 0) fail(0, "no beat compared bit for bit");
     if (expect_limit != 0 && at_limit == 0) fail(0, "frequency limit never reached");
     if (reset_pmil != 0) $display("%0d resets in traffic", resets);
+    if (scenario == "wrap") begin
+      $display("entries of samples 0 to 2 after the wrap: %0d applied, %0d dropped",
+               wrap_applied, wrap_dropped);
+      if (HISTORY_COUNT != 0 && (wrap_applied == 0 || wrap_dropped != 0)) begin
+        fail(0, "entries of the wrap not all taken");
+      end
+      if (HISTORY_COUNT == 0 && wrap_dropped == 0) fail(0, "no entry dropped at the wrap");
+    end
     if (scenario == "random" && (applied == 0 || skipped == 0)) begin
       fail(0, "no correction applied or skipped");
     end
