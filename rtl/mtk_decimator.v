@@ -4,17 +4,19 @@
 `include "mtk_defs.vh"
 
 module mtk_decimator #(
-    parameter NUM_CHANNELS = 128
+    parameter NUM_CHANNELS = 128,
+    parameter TAG_W        = `MTK_TAG_W,
+    parameter USE_CIC      = 1
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
     input  wire                   s_valid,
-    input  wire [ `MTK_TAG_W-1:0] s_tag,
+    input  wire [      TAG_W-1:0] s_tag,
     input  wire [`MTK_SIDE_W-1:0] s_side,
     input  wire [ `MTK_ROT_W-1:0] s_i,
     input  wire [ `MTK_ROT_W-1:0] s_q,
     output wire                   m_valid,
-    output wire [ `MTK_TAG_W-1:0] m_tag,
+    output wire [      TAG_W-1:0] m_tag,
     output wire [`MTK_SIDE_W-1:0] m_side,
     output wire [`MTK_LINE_W-1:0] m_i,
     output wire [`MTK_LINE_W-1:0] m_q
@@ -61,7 +63,7 @@ module mtk_decimator #(
   // ==========================================================================
   // Input capture
   // ==========================================================================
-  reg [ `MTK_TAG_W-1:0] tag_reg;
+  reg [      TAG_W-1:0] tag_reg;
   reg [`MTK_SIDE_W-1:0] side_in_reg;
   reg [       IN_W-1:0] i_reg;
   reg [       IN_W-1:0] q_reg;
@@ -75,92 +77,118 @@ module mtk_decimator #(
     end
   end
 
-  wire [ADDR_W-1:0] channel = tag_reg[ADDR_W-1:0];
-  wire              clear = tag_reg[`MTK_TAG_CLR];
-  wire              strobe = tag_reg[`MTK_TAG_DSTROBE];
+  wire strobe = tag_reg[`MTK_TAG_DSTROBE];
 
   // ==========================================================================
-  // Context bank
-  // ==========================================================================
-  wire [ ROW_W-1:0] rd_data;
-  reg  [ ROW_W-1:0] row_next;
-
-  mtk_ctx_bank #(
-      .DEPTH (NUM_CHANNELS),
-      .WIDTH (ROW_W),
-      .ADDR_W(ADDR_W)
-  ) u_bank (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .rd_en  (s_valid),
-      .rd_addr(s_tag[ADDR_W-1:0]),
-      .rd_data(rd_data),
-      .wr_en  (pipe_reg[3]),
-      .wr_addr(channel),
-      .wr_data(row_next)
-  );
-
-  // The bank data arrive late in the cycle after s_valid, so the row is
-  // registered before any sum, and the integrators and combs of the next
-  // cycle are each formed as one sum of several terms.
-  reg [ROW_W-1:0] row_reg;
-
-  always @(posedge clk) begin
-    if (pipe_reg[1]) begin
-      row_reg <= clear ? {ROW_W{1'b0}} : rd_data;
-    end
-  end
-
-  wire [CIC_W-1:0] i_int1_old = row_reg[ROW_INT1*CIC_W+:CIC_W];
-  wire [CIC_W-1:0] q_int1_old = row_reg[(ROW_Q+ROW_INT1)*CIC_W+:CIC_W];
-  wire [CIC_W-1:0] i_int2_old = row_reg[ROW_INT2*CIC_W+:CIC_W];
-  wire [CIC_W-1:0] q_int2_old = row_reg[(ROW_Q+ROW_INT2)*CIC_W+:CIC_W];
-  wire [CIC_W-1:0] i_delay1 = row_reg[ROW_COMB1*CIC_W+:CIC_W];
-  wire [CIC_W-1:0] q_delay1 = row_reg[(ROW_Q+ROW_COMB1)*CIC_W+:CIC_W];
-  wire [CIC_W-1:0] i_delay2 = row_reg[ROW_COMB2*CIC_W+:CIC_W];
-  wire [CIC_W-1:0] q_delay2 = row_reg[(ROW_Q+ROW_COMB2)*CIC_W+:CIC_W];
-  wire             clip_any = row_reg[ROW_CLIP] || side_in_reg[`MTK_SIDE_CLIP];
-
-  // ==========================================================================
-  // Integrators every beat, combs on the last beat of a 4-sps sample
+  // CIC, or the D = 1 path without it
   // ==========================================================================
   wire [CIC_W-1:0] i_wide = {{(CIC_W - IN_W) {i_reg[IN_W-1]}}, i_reg};
   wire [CIC_W-1:0] q_wide = {{(CIC_W - IN_W) {q_reg[IN_W-1]}}, q_reg};
-  wire [CIC_W-1:0] i_int1 = i_int1_old + i_wide;
-  wire [CIC_W-1:0] q_int1 = q_int1_old + q_wide;
-  wire [CIC_W-1:0] i_int2 = i_int2_old + i_int1_old + i_wide;
-  wire [CIC_W-1:0] q_int2 = q_int2_old + q_int1_old + q_wide;
-  wire [CIC_W-1:0] i_comb1 = i_int2_old + i_int1_old + i_wide - i_delay1;
-  wire [CIC_W-1:0] q_comb1 = q_int2_old + q_int1_old + q_wide - q_delay1;
-  wire [CIC_W-1:0] i_comb2 = i_int2_old + i_int1_old + i_wide - i_delay1 - i_delay2;
-  wire [CIC_W-1:0] q_comb2 = q_int2_old + q_int1_old + q_wide - q_delay1 - q_delay2;
+  wire [CIC_W-1:0] i_cic;
+  wire [CIC_W-1:0] q_cic;
+  wire             clip_any;
 
-  reg  [CIC_W-1:0] i_cic_reg;
-  reg  [CIC_W-1:0] q_cic_reg;
-  reg              clip_out_reg;
+  generate
+    if (USE_CIC != 0) begin : g_cic
+      wire [ADDR_W-1:0] channel = tag_reg[ADDR_W-1:0];
+      wire              clear = tag_reg[`MTK_TAG_CLR];
+
+      // ======================================================================
+      // Context bank
+      // ======================================================================
+      wire [ROW_W-1:0] rd_data;
+      reg  [ROW_W-1:0] row_next;
+
+      mtk_ctx_bank #(
+          .DEPTH (NUM_CHANNELS),
+          .WIDTH (ROW_W),
+          .ADDR_W(ADDR_W)
+      ) u_bank (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .rd_en  (s_valid),
+          .rd_addr(s_tag[ADDR_W-1:0]),
+          .rd_data(rd_data),
+          .wr_en  (pipe_reg[3]),
+          .wr_addr(channel),
+          .wr_data(row_next)
+      );
+
+      // The bank data arrive late in the cycle after s_valid, so the row is
+      // registered before any sum, and the integrators and combs of the next
+      // cycle are each formed as one sum of several terms.
+      reg [ROW_W-1:0] row_reg;
+
+      always @(posedge clk) begin
+        if (pipe_reg[1]) begin
+          row_reg <= clear ? {ROW_W{1'b0}} : rd_data;
+        end
+      end
+
+      wire [CIC_W-1:0] i_int1_old = row_reg[ROW_INT1*CIC_W+:CIC_W];
+      wire [CIC_W-1:0] q_int1_old = row_reg[(ROW_Q+ROW_INT1)*CIC_W+:CIC_W];
+      wire [CIC_W-1:0] i_int2_old = row_reg[ROW_INT2*CIC_W+:CIC_W];
+      wire [CIC_W-1:0] q_int2_old = row_reg[(ROW_Q+ROW_INT2)*CIC_W+:CIC_W];
+      wire [CIC_W-1:0] i_delay1 = row_reg[ROW_COMB1*CIC_W+:CIC_W];
+      wire [CIC_W-1:0] q_delay1 = row_reg[(ROW_Q+ROW_COMB1)*CIC_W+:CIC_W];
+      wire [CIC_W-1:0] i_delay2 = row_reg[ROW_COMB2*CIC_W+:CIC_W];
+      wire [CIC_W-1:0] q_delay2 = row_reg[(ROW_Q+ROW_COMB2)*CIC_W+:CIC_W];
+
+      // ======================================================================
+      // Integrators every beat, combs on the last beat of a 4-sps sample
+      // ======================================================================
+      wire [CIC_W-1:0] i_int1 = i_int1_old + i_wide;
+      wire [CIC_W-1:0] q_int1 = q_int1_old + q_wide;
+      wire [CIC_W-1:0] i_int2 = i_int2_old + i_int1_old + i_wide;
+      wire [CIC_W-1:0] q_int2 = q_int2_old + q_int1_old + q_wide;
+      wire [CIC_W-1:0] i_comb1 = i_int2_old + i_int1_old + i_wide - i_delay1;
+      wire [CIC_W-1:0] q_comb1 = q_int2_old + q_int1_old + q_wide - q_delay1;
+      wire [CIC_W-1:0] i_comb2 = i_int2_old + i_int1_old + i_wide - i_delay1 - i_delay2;
+      wire [CIC_W-1:0] q_comb2 = q_int2_old + q_int1_old + q_wide - q_delay1 - q_delay2;
+
+      assign i_cic    = i_comb2;
+      assign q_cic    = q_comb2;
+      assign clip_any = row_reg[ROW_CLIP] || side_in_reg[`MTK_SIDE_CLIP];
+
+      always @(posedge clk) begin
+        if (pipe_reg[2]) begin
+          row_next                                <= {ROW_W{1'b0}};
+          row_next[ROW_INT1*CIC_W+:CIC_W]         <= i_int1;
+          row_next[(ROW_Q+ROW_INT1)*CIC_W+:CIC_W] <= q_int1;
+          row_next[ROW_INT2*CIC_W+:CIC_W]         <= i_int2;
+          row_next[(ROW_Q+ROW_INT2)*CIC_W+:CIC_W] <= q_int2;
+          if (strobe) begin
+            row_next[ROW_COMB1*CIC_W+:CIC_W]         <= i_int2;
+            row_next[(ROW_Q+ROW_COMB1)*CIC_W+:CIC_W] <= q_int2;
+            row_next[ROW_COMB2*CIC_W+:CIC_W]         <= i_comb1;
+            row_next[(ROW_Q+ROW_COMB2)*CIC_W+:CIC_W] <= q_comb1;
+            row_next[ROW_CLIP]                       <= 1'b0;
+          end else begin
+            row_next[ROW_COMB1*CIC_W+:CIC_W]         <= i_delay1;
+            row_next[(ROW_Q+ROW_COMB1)*CIC_W+:CIC_W] <= q_delay1;
+            row_next[ROW_COMB2*CIC_W+:CIC_W]         <= i_delay2;
+            row_next[(ROW_Q+ROW_COMB2)*CIC_W+:CIC_W] <= q_delay2;
+            row_next[ROW_CLIP]                       <= clip_any;
+          end
+        end
+      end
+    end else begin : g_direct
+      // Every beat is a sample, and the CIC at D = 1 passes its input
+      // unchanged, so no state is kept.
+      assign i_cic    = i_wide;
+      assign q_cic    = q_wide;
+      assign clip_any = side_in_reg[`MTK_SIDE_CLIP];
+    end
+  endgenerate
+
+  reg [CIC_W-1:0] i_cic_reg;
+  reg [CIC_W-1:0] q_cic_reg;
+  reg             clip_out_reg;
 
   always @(posedge clk) begin
     if (pipe_reg[2]) begin
-      row_next                                <= {ROW_W{1'b0}};
-      row_next[ROW_INT1*CIC_W+:CIC_W]         <= i_int1;
-      row_next[(ROW_Q+ROW_INT1)*CIC_W+:CIC_W] <= q_int1;
-      row_next[ROW_INT2*CIC_W+:CIC_W]         <= i_int2;
-      row_next[(ROW_Q+ROW_INT2)*CIC_W+:CIC_W] <= q_int2;
-      if (strobe) begin
-        row_next[ROW_COMB1*CIC_W+:CIC_W]         <= i_int2;
-        row_next[(ROW_Q+ROW_COMB1)*CIC_W+:CIC_W] <= q_int2;
-        row_next[ROW_COMB2*CIC_W+:CIC_W]         <= i_comb1;
-        row_next[(ROW_Q+ROW_COMB2)*CIC_W+:CIC_W] <= q_comb1;
-        row_next[ROW_CLIP]                       <= 1'b0;
-      end else begin
-        row_next[ROW_COMB1*CIC_W+:CIC_W]         <= i_delay1;
-        row_next[(ROW_Q+ROW_COMB1)*CIC_W+:CIC_W] <= q_delay1;
-        row_next[ROW_COMB2*CIC_W+:CIC_W]         <= i_delay2;
-        row_next[(ROW_Q+ROW_COMB2)*CIC_W+:CIC_W] <= q_delay2;
-        row_next[ROW_CLIP]                       <= clip_any;
-      end
-      i_cic_reg    <= i_comb2;
-      q_cic_reg    <= q_comb2;
+      i_cic_reg    <= i_cic;
+      q_cic_reg    <= q_cic;
       clip_out_reg <= clip_any;
     end
   end
@@ -171,11 +199,15 @@ module mtk_decimator #(
   reg [SHIFT_W-1:0] shift;
 
   always @(*) begin
-    case (tag_reg[`MTK_TAG_RATE])
-      `MTK_RATE_9K6: shift = SHIFT_D1;
-      `MTK_RATE_4K8: shift = SHIFT_D2;
-      default:       shift = SHIFT_D4;
-    endcase
+    if (USE_CIC == 0) begin
+      shift = SHIFT_D1;
+    end else begin
+      case (tag_reg[`MTK_TAG_RATE])
+        `MTK_RATE_9K6: shift = SHIFT_D1;
+        `MTK_RATE_4K8: shift = SHIFT_D2;
+        default:       shift = SHIFT_D4;
+      endcase
+    end
   end
 
   wire signed [ROUND_W-1:0] half = $signed({{(ROUND_W - 1) {1'b0}}, 1'b1} << (shift - 1'b1));

@@ -3,13 +3,16 @@
 // ============================================================================
 `include "mtk_defs.vh"
 
-module mtk_decimator_checker (
+module mtk_decimator_checker #(
+    parameter TAG_W   = `MTK_TAG_W,
+    parameter USE_CIC = 1
+) (
     input wire                   clk,
     input wire                   rst_n,
     input wire                   s_valid,
-    input wire [ `MTK_TAG_W-1:0] s_tag,
+    input wire [      TAG_W-1:0] s_tag,
     input wire                   m_valid,
-    input wire [ `MTK_TAG_W-1:0] m_tag,
+    input wire [      TAG_W-1:0] m_tag,
     input wire [`MTK_LINE_W-1:0] m_i,
     input wire [`MTK_LINE_W-1:0] m_q,
     input wire                   bank_rd_en,
@@ -56,6 +59,11 @@ module mtk_decimator_checker (
   assert property (s_valid |-> tag_legal)
   else $error("mtk_decimator: DPHASE %0d, DSTROBE or CLR illegal at %0t", dphase, $time);
 
+  // Without the CIC every beat is a 9.6 kbaud sample
+  a_direct_rate :
+  assert property (s_valid && (USE_CIC == 0) |-> s_tag[`MTK_TAG_RATE] == `MTK_RATE_9K6)
+  else $error("mtk_decimator: RATE %0d without the CIC at %0t", s_tag[`MTK_TAG_RATE], $time);
+
   // Output exactly on the last beat of a sample, fixed latency
   a_latency :
   assert property (settled |-> m_valid == $past(strobe_in, LATENCY))
@@ -81,7 +89,10 @@ module mtk_decimator_checker (
 
 endmodule
 
-bind mtk_decimator mtk_decimator_checker u_decimator_checker (
+bind mtk_decimator mtk_decimator_checker #(
+    .TAG_W  (TAG_W),
+    .USE_CIC(USE_CIC)
+) u_decimator_checker (
     .clk       (clk),
     .rst_n     (rst_n),
     .s_valid   (s_valid),

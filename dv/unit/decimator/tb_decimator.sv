@@ -6,7 +6,9 @@
 `include "slot_source.svh"
 
 module tb_decimator #(
-    parameter NUM_CHANNELS = 128
+    parameter NUM_CHANNELS = 128,
+    parameter TAG_W        = `MTK_TAG_W,
+    parameter USE_CIC      = 1
 );
 
   localparam SLOT = `MTK_SLOT_CYCLES;
@@ -22,18 +24,20 @@ module tb_decimator #(
 
   reg                    rst_n;
   reg                    s_valid;
-  reg  [ `MTK_TAG_W-1:0] s_tag;
+  reg  [      TAG_W-1:0] s_tag;
   reg  [`MTK_SIDE_W-1:0] s_side;
   reg  [ `MTK_ROT_W-1:0] s_i;
   reg  [ `MTK_ROT_W-1:0] s_q;
   wire                   m_valid;
-  wire [ `MTK_TAG_W-1:0] m_tag;
+  wire [      TAG_W-1:0] m_tag;
   wire [`MTK_SIDE_W-1:0] m_side;
   wire [`MTK_LINE_W-1:0] m_i;
   wire [`MTK_LINE_W-1:0] m_q;
 
   mtk_decimator #(
-      .NUM_CHANNELS(NUM_CHANNELS)
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .TAG_W       (TAG_W),
+      .USE_CIC     (USE_CIC)
   ) dut (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -48,6 +52,55 @@ module tb_decimator #(
       .m_i    (m_i),
       .m_q    (m_q)
   );
+
+  // ==========================================================================
+  // CIC twin on the same input
+  // ==========================================================================
+  // Without the CIC the unit must match the CIC at D = 1 bit for bit in every
+  // cycle, so a second decimator with the CIC runs beside it.
+  int twin_checks = 0;
+  int twin_errors = 0;
+
+  generate
+    if (USE_CIC == 0) begin : g_twin
+      wire                   twin_valid;
+      wire [      TAG_W-1:0] twin_tag;
+      wire [`MTK_SIDE_W-1:0] twin_side;
+      wire [`MTK_LINE_W-1:0] twin_i;
+      wire [`MTK_LINE_W-1:0] twin_q;
+
+      mtk_decimator #(
+          .NUM_CHANNELS(NUM_CHANNELS),
+          .TAG_W       (TAG_W),
+          .USE_CIC     (1)
+      ) u_twin (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .s_valid(s_valid),
+          .s_tag  (s_tag),
+          .s_side (s_side),
+          .s_i    (s_i),
+          .s_q    (s_q),
+          .m_valid(twin_valid),
+          .m_tag  (twin_tag),
+          .m_side (twin_side),
+          .m_i    (twin_i),
+          .m_q    (twin_q)
+      );
+
+      always @(posedge clk) begin
+        if (rst_n && (twin_valid || m_valid)) begin
+          twin_checks++;
+          if ({twin_valid, twin_tag, twin_side, twin_i, twin_q} !=
+              {m_valid, m_tag, m_side, m_i, m_q}) begin
+            twin_errors++;
+            $error("seed %0d cycle %0d: output %0d %0d, CIC at D = 1 gives %0d %0d", seed,
+                   cycle, $signed(m_i), $signed(m_q), $signed(twin_i), $signed(twin_q));
+          end
+        end
+      end
+    end
+  endgenerate
 
   // ==========================================================================
   // Settings
@@ -70,7 +123,7 @@ module tb_decimator #(
   typedef struct {
     longint cycle;
     int channel;
-    bit [`MTK_TAG_W-1:0] tag;
+    bit [TAG_W-1:0] tag;
     bit [`MTK_SIDE_W-1:0] side;
     int i;
     int q;
@@ -91,7 +144,7 @@ module tb_decimator #(
     return value;
   endfunction
 
-  function automatic void reference(int ch, bit [`MTK_TAG_W-1:0] tag, bit [`MTK_SIDE_W-1:0] side,
+  function automatic void reference(int ch, bit [TAG_W-1:0] tag, bit [`MTK_SIDE_W-1:0] side,
                                     int i, int q);
     int d;
     int sum_i;
@@ -197,7 +250,7 @@ module tb_decimator #(
   initial begin
     int ch;
     int remaining;
-    bit [`MTK_TAG_W-1:0] tag;
+    bit [TAG_W-1:0] tag;
     bit [`MTK_SIDE_W-1:0] side;
     bit [`MTK_RATE_W-1:0] new_rate;
     int i;
@@ -239,10 +292,12 @@ module tb_decimator #(
       remaining--;
 
       new_rate = (rate_mode == 3) ? $urandom_range(2) : rate_mode;
+      tag = '0;
+      if (TAG_W > `MTK_TAG_W) tag = {$urandom, $urandom, $urandom, $urandom};
       if (!source.started[ch] || $urandom_range(99) < clear_pct) begin
-        tag = source.clear_beat(ch, new_rate);
+        tag[`MTK_TAG_W-1:0] = source.clear_beat(ch, new_rate);
       end else begin
-        tag = source.next_beat(ch, $urandom_range(1), $urandom_range(99) < 2);
+        tag[`MTK_TAG_W-1:0] = source.next_beat(ch, $urandom_range(1), $urandom_range(99) < 2);
       end
       side = {$urandom, $urandom};
       side[`MTK_SIDE_CLIP] = ($urandom_range(99) < 10);
@@ -257,7 +312,8 @@ module tb_decimator #(
       s_q     <= q;
       @(posedge clk);
       s_valid <= 1'b0;
-      s_tag   <= {$urandom, $urandom, $urandom};
+      s_tag   <= (TAG_W > `MTK_TAG_W) ? {$urandom, $urandom, $urandom, $urandom} :
+                                        {$urandom, $urandom, $urandom};
       s_i     <= $urandom;
       s_q     <= $urandom;
       if ($urandom_range(999) < reset_pmil) begin
@@ -281,6 +337,11 @@ module tb_decimator #(
     if (expected.size() != 0) begin
       errors++;
       $error("seed %0d: %0d outputs never seen", seed, expected.size());
+    end
+    if (USE_CIC == 0) begin
+      $display("%0d cycles compared with the CIC twin", twin_checks);
+      if (twin_checks == 0) errors++;
+      errors += twin_errors;
     end
     if (errors != 0) begin
       $fatal(1, "tb_decimator seed %0d: %0d errors", seed, errors);
