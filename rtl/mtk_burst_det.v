@@ -36,6 +36,7 @@ module mtk_burst_det #(
   localparam RSSI_W = `MTK_RSSI_W;
   localparam SUM_W = 18;
   localparam LATENCY = 18;
+  localparam BANK_FLOP_LIMIT = 1024;
 
   // Cycle after s_valid at which each step is registered, the sample from
   // the filter array arriving at LAG_STAGE
@@ -110,10 +111,14 @@ module mtk_burst_det #(
   wire [ROW_W-1:0] rd_data;
   wire [ROW_W-1:0] row_next;
 
+  // The row is narrow, so the bank would fall under the wrapper's default
+  // limit and become flip-flops with a wide read multiplexer. A lower limit
+  // places it in a macro from 40 channels up.
   mtk_ctx_bank #(
-      .DEPTH (NUM_CHANNELS),
-      .WIDTH (ROW_W),
-      .ADDR_W(ADDR_W)
+      .DEPTH     (NUM_CHANNELS),
+      .WIDTH     (ROW_W),
+      .ADDR_W    (ADDR_W),
+      .FLOP_LIMIT(BANK_FLOP_LIMIT)
   ) u_bank (
       .clk    (clk),
       .rst_n  (rst_n),

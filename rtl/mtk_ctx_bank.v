@@ -2,9 +2,10 @@
 // mtk_ctx_bank.v : context bank with a posted write buffer
 // ============================================================================
 module mtk_ctx_bank #(
-    parameter DEPTH  = 128,
-    parameter WIDTH  = 32,
-    parameter ADDR_W = 7
+    parameter DEPTH      = 128,
+    parameter WIDTH      = 32,
+    parameter ADDR_W     = 7,
+    parameter FLOP_LIMIT = 4096
 ) (
     input  wire              clk,
     input  wire              rst_n,
@@ -52,9 +53,10 @@ module mtk_ctx_bank #(
   wire [ WIDTH-1:0] array_rdata;
 
   mtk_sram_1p #(
-      .DEPTH (DEPTH),
-      .WIDTH (WIDTH),
-      .ADDR_W(ADDR_W)
+      .DEPTH     (DEPTH),
+      .WIDTH     (WIDTH),
+      .ADDR_W    (ADDR_W),
+      .FLOP_LIMIT(FLOP_LIMIT)
   ) u_array (
       .clk  (clk),
       .en   (array_en),

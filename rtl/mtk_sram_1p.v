@@ -2,9 +2,10 @@
 // mtk_sram_1p.v : single-port RAM wrapper, flip-flops or SRAM macros
 // ============================================================================
 module mtk_sram_1p #(
-    parameter DEPTH  = 256,
-    parameter WIDTH  = 32,
-    parameter ADDR_W = 8
+    parameter DEPTH      = 256,
+    parameter WIDTH      = 32,
+    parameter ADDR_W     = 8,
+    parameter FLOP_LIMIT = 4096
 ) (
     input  wire              clk,
     input  wire              en,
@@ -18,8 +19,7 @@ module mtk_sram_1p #(
   // ==========================================================================
   // Implementation choice
   // ==========================================================================
-  localparam FLOP_LIMIT_BITS = 4096;
-  localparam USE_FLOPS = (DEPTH * WIDTH <= FLOP_LIMIT_BITS);
+  localparam USE_FLOPS = (DEPTH * WIDTH <= FLOP_LIMIT);
 
   // Smallest macro depth that holds DEPTH, then the narrowest width of that
   // depth that holds WIDTH, or the widest one tiled.
