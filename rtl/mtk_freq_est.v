@@ -54,8 +54,8 @@ module mtk_freq_est #(
   // ==========================================================================
   // Bank row
   // ==========================================================================
-  // Sums C1, C4, C16 and T, then P, count, state and step. In SOLVE the
-  // four CORDIC states take the place of the sums, P and count.
+  // Sums C1, C4, C16 and T, then P, count, state, step and the lag guard. In
+  // SOLVE the four CORDIC states take the place of the sums, P and count.
   localparam SUMS = 4;
   localparam SUM_C1 = 0;
   localparam SUM_C4 = 1;
@@ -66,7 +66,8 @@ module mtk_freq_est #(
   localparam COUNT_LSB = POWER_LSB + POWER_W;
   localparam STATE_LSB = COUNT_LSB + COUNT_W;
   localparam STEP_LSB = STATE_LSB + STATE_W;
-  localparam ROW_W = STEP_LSB + STEP_W;
+  localparam GUARD_BIT = STEP_LSB + STEP_W;
+  localparam ROW_W = GUARD_BIT + 1;
   localparam FIELDS_W = STATE_LSB;
   localparam ENGINE_W = CORDIC_X_W + CORDIC_Y_W + ANGLE_W;
 
@@ -86,6 +87,13 @@ module mtk_freq_est #(
   localparam [STEP_W-1:0] SETTLE_LAST_9K6 = `MTK_EST_SETTLE_9K6 - 1;
   localparam [STEP_W-1:0] SETTLE_LAST_4K8 = `MTK_EST_SETTLE_4K8 - 1;
   localparam [STEP_W-1:0] SETTLE_LAST_2K4 = `MTK_EST_SETTLE_2K4 - 1;
+
+  // Samples after a restarting REACQ for which each term still reaches line
+  // samples from before it, z0 first (band limit of 9.6 kbaud only)
+  localparam [COUNT_W-1:0] BAND_SPAN = 5'd8;
+  localparam [COUNT_W-1:0] LAG1 = 5'd1;
+  localparam [COUNT_W-1:0] LAG4 = 5'd4;
+  localparam [COUNT_W-1:0] LAG16 = 5'd16;
 
   // ==========================================================================
   // Slot sequence
@@ -178,13 +186,17 @@ module mtk_freq_est #(
   reg restart_reg;
   reg [STATE_W-1:0] state_reg;
   reg [STEP_W-1:0] step_reg;
+  reg guard_reg;
 
+  // The guard marks a restart by REACQ, whose line still holds the samples
+  // from before it. A clear leaves a zero line and no guard.
   always @(posedge clk) begin
     if (stage[1]) begin
       fields_reg  <= bank_rd_data[FIELDS_W-1:0];
       restart_reg <= restart;
       state_reg   <= track_reg ? STATE_IDLE : restart ? STATE_WAIT : state_read;
       step_reg    <= restart ? {STEP_W{1'b0}} : bank_rd_data[STEP_LSB+:STEP_W];
+      guard_reg   <= restart ? !clear_reg : bank_rd_data[GUARD_BIT];
     end
   end
 
@@ -291,12 +303,37 @@ module mtk_freq_est #(
     end
   endfunction
 
+  function [SUM_W-1:0] gated_term;
+    input [TERM_W-1:0] value;
+    input gate;
+    begin
+      gated_term = gate ? {SUM_W{1'b0}} : widen_term(value);
+    end
+  endfunction
+
   reg [SUM_W-1:0] leak_reg[0:2*SUMS-1];
   reg [POWER_W-1:0] power_leak_reg;
   reg [COUNT_W-1:0] count_next_reg;
 
   wire [COUNT_W-1:0] count_read = restart_reg ? {COUNT_W{1'b0}} : fields_reg[COUNT_LSB+:COUNT_W];
   wire [POWER_W-1:0] power_read = fields_reg[POWER_LSB+:POWER_W];
+
+  // Lag guard: after a REACQ a term is taken as zero while its line samples
+  // reach back before the REACQ, as with the zero line after a clear
+  wire [COUNT_W-1:0] span = narrow_reg ? BAND_SPAN : {COUNT_W{1'b0}};
+  reg                gate_z0_reg;
+  reg                gate_c1_reg;
+  reg                gate_c4_reg;
+  reg                gate_c16_reg;
+
+  always @(posedge clk) begin
+    if (stage[2]) begin
+      gate_z0_reg  <= guard_reg && count_read < span;
+      gate_c1_reg  <= guard_reg && count_read < span + LAG1;
+      gate_c4_reg  <= guard_reg && count_read < span + LAG4;
+      gate_c16_reg <= guard_reg && count_read < span + LAG16;
+    end
+  end
 
   integer s;
 
@@ -312,7 +349,8 @@ module mtk_freq_est #(
   end
 
   // T takes the power times (-j)^n, n the SIDX of the sample modulo 4
-  wire [TERM_W-1:0] power_term = {1'b0, term_re_reg[POWER_TERM_W-1:0]};
+  wire [TERM_W-1:0] power_term = gate_z0_reg ? {TERM_W{1'b0}} :
+      {1'b0, term_re_reg[POWER_TERM_W-1:0]};
   reg  [TERM_W-1:0] rotated_re_reg;
   reg  [TERM_W-1:0] rotated_im_reg;
 
@@ -335,16 +373,16 @@ module mtk_freq_est #(
     if (stage[7]) begin
       sum_reg[2*SUM_T]    <= leak_reg[2*SUM_T] + widen_term(rotated_re_reg);
       sum_reg[2*SUM_T+1]  <= leak_reg[2*SUM_T+1] + widen_term(rotated_im_reg);
-      sum_reg[2*SUM_C4]   <= leak_reg[2*SUM_C4] + widen_term(term_re_reg);
-      sum_reg[2*SUM_C4+1] <= leak_reg[2*SUM_C4+1] + widen_term(term_im_reg);
+      sum_reg[2*SUM_C4]   <= leak_reg[2*SUM_C4] + gated_term(term_re_reg, gate_c4_reg);
+      sum_reg[2*SUM_C4+1] <= leak_reg[2*SUM_C4+1] + gated_term(term_im_reg, gate_c4_reg);
     end
     if (stage[8]) begin
-      sum_reg[2*SUM_C16]   <= leak_reg[2*SUM_C16] + widen_term(term_re_reg);
-      sum_reg[2*SUM_C16+1] <= leak_reg[2*SUM_C16+1] + widen_term(term_im_reg);
+      sum_reg[2*SUM_C16]   <= leak_reg[2*SUM_C16] + gated_term(term_re_reg, gate_c16_reg);
+      sum_reg[2*SUM_C16+1] <= leak_reg[2*SUM_C16+1] + gated_term(term_im_reg, gate_c16_reg);
     end
     if (stage[9]) begin
-      sum_reg[2*SUM_C1]   <= leak_reg[2*SUM_C1] + widen_term(term_re_reg);
-      sum_reg[2*SUM_C1+1] <= leak_reg[2*SUM_C1+1] + widen_term(term_im_reg);
+      sum_reg[2*SUM_C1]   <= leak_reg[2*SUM_C1] + gated_term(term_re_reg, gate_c1_reg);
+      sum_reg[2*SUM_C1+1] <= leak_reg[2*SUM_C1+1] + gated_term(term_im_reg, gate_c1_reg);
     end
   end
 
@@ -624,7 +662,7 @@ module mtk_freq_est #(
 
   wire [FIELDS_W-1:0] wait_fields = {count_next_reg, power_reg, sums_next};
 
-  assign bank_wr_data = {step_next_reg, state_next_reg, solving ? engines : wait_fields};
+  assign bank_wr_data = {guard_reg, step_next_reg, state_next_reg, solving ? engines : wait_fields};
 
   // ==========================================================================
   // Outputs at stage 18

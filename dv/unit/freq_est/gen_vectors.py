@@ -54,6 +54,7 @@ LINE_NUM = 4
 EST_SETTLE = {0: 21, 1: 22, 2: 22}
 BAND = (-3, -4, 4, 20, 30, 20, 4, -4, -3)
 LAGS = (0, 1, 4, 16)
+BAND_SPAN = 8
 SOLVE_SAMPLES = 3
 ANGLE_W = 20
 CORDIC_W = 18
@@ -221,6 +222,7 @@ class Estimator:
         self.count = 0
         self.step = 0
         self.hold = 0
+        self.guard = False
         self.zero()
 
     def zero(self):
@@ -238,12 +240,13 @@ class Estimator:
             self.count = 0
             self.step = 0
             self.hold = 0
+            self.guard = not flags & CLR
             self.zero()
         if flags & TRACK:
             self.state = IDLE
 
         if self.state == WAIT:
-            self.update(sidx, x, lag1, lag4, lag16)
+            self.update(sidx, rate, x, lag1, lag4, lag16)
             if self.count >= EST_COUNT and self.p < EST_POWER:
                 self.hold = EST_HOLD
             elif self.hold > 0 and sidx % 4 == 0:
@@ -269,14 +272,22 @@ class Estimator:
             return 0, 1, 1, 0, 0
         return 0, 0, 0, 0, 0
 
-    def update(self, sidx, x, lag1, lag4, lag16):
+    def update(self, sidx, rate, x, lag1, lag4, lag16):
         def product(a, b):
             return [a[0] * b[0] + a[1] * b[1], a[1] * b[0] - a[0] * b[1]]
 
-        power = x[0] * x[0] + x[1] * x[1]
+        # After a restarting REACQ a term is zero while it reaches line
+        # samples from before the REACQ
+        span = BAND_SPAN if rate == 0 else 0
+
+        def guarded(term, lag):
+            return [0, 0] if self.guard and self.count < span + lag else term
+
+        power = 0 if self.guard and self.count < span else x[0] * x[0] + x[1] * x[1]
         rotated = [[power, 0], [0, -power], [-power, 0], [0, power]][sidx % 4]
-        for total, term in ((self.c1, product(x, lag1)), (self.c4, product(x, lag4)),
-                            (self.c16, product(x, lag16)), (self.t, rotated)):
+        for total, term in ((self.c1, guarded(product(x, lag1), 1)),
+                            (self.c4, guarded(product(x, lag4), 4)),
+                            (self.c16, guarded(product(x, lag16), 16)), (self.t, rotated)):
             for k in range(2):
                 total[k] = leak(total[k], term[k])
                 assert -(1 << (SUM_W - 1)) <= total[k] < (1 << (SUM_W - 1))
