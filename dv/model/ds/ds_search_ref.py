@@ -7,6 +7,7 @@ acquisition and despreading algorithm, section 2 (code search). Every
 constant is read from rtl/mtk_ds_defs.vh and rtl/mtk_defs.vh when the model
 is built, so retuned values need no change here."""
 
+import collections
 import math
 import os
 import re
@@ -153,12 +154,21 @@ def check_width(name, values, bits):
         raise OverflowError(f"{name} outside {bits} bits: {values.min()} .. {values.max()}")
 
 
+MINUS_J = np.array([1, -1j, -1, 1j])
+
+
 class Twiddles:
     def __init__(self, cfg):
         self.w64 = np.array([twiddle(cfg, e, 64) for e in range(64)], dtype=np.int64)
         self.w128 = np.array([twiddle(cfg, e, 128) for e in range(128)], dtype=np.int64)
         for table in (self.w64, self.w128):
             check_width("twiddle", table, cfg.tw_w)
+        digit = np.arange(4)
+        w64 = self.w64[:, 0] + 1j * self.w64[:, 1]
+        k1, k2, n3 = np.meshgrid(digit, digit, digit, indexing="ij")
+        self.rotate = MINUS_J[np.outer(digit, digit) % 4]
+        self.stage1 = w64[(4 * np.outer(digit, digit)) % 64][:, :, None]
+        self.stage2 = w64[(n3 * (k1 + 4 * k2)) % 64]
 
 
 def complex_product(cfg, re, im, w):
@@ -173,9 +183,6 @@ def complex_product(cfg, re, im, w):
 # Complex values are held as complex128 whose parts are integers. Every sum
 # and product stays far below 2^53, so the arithmetic is exact, and R() floors
 # each part separately.
-MINUS_J = np.array([1, -1j, -1, 1j])
-
-
 def rescale_complex(cfg, v):
     scale = float(1 << cfg.tw_frac)
     half = float(1 << (cfg.tw_frac - 1))
@@ -192,22 +199,18 @@ def fft64(cfg, tw, ar, ai):
     check_width("a", ar, cfg.stage_w["a"])
     check_width("a", ai, cfg.stage_w["a"])
     a = (ar + 1j * ai).reshape(4, 4, 4)
-    digit = np.arange(4)
-    rotate = MINUS_J[np.outer(digit, digit) % 4]
-    w64 = tw.w64[:, 0] + 1j * tw.w64[:, 1]
+    rotate = tw.rotate
 
     # stage 1, [k1, n2, n3]
     a1 = np.einsum("kn,nbc->kbc", rotate, a)
     check_complex("A1", a1, cfg.stage_w["A1"])
-    twiddle1 = w64[(4 * np.outer(digit, digit)) % 64]
-    b1 = rescale_complex(cfg, a1 * twiddle1[:, :, None])
+    b1 = rescale_complex(cfg, a1 * tw.stage1)
     check_complex("B1", b1, cfg.stage_w["B1"])
 
     # stage 2, [k1, k2, n3]
     a2 = np.einsum("mn,knc->kmc", rotate, b1)
     check_complex("A2", a2, cfg.stage_w["A2"])
-    k1, k2, n3 = np.meshgrid(digit, digit, digit, indexing="ij")
-    b2 = rescale_complex(cfg, a2 * w64[(n3 * (k1 + 4 * k2)) % 64])
+    b2 = rescale_complex(cfg, a2 * tw.stage2)
     check_complex("B2", b2, cfg.stage_w["B2"])
 
     # stage 3, X(k1 + 4 k2 + 16 k3)
@@ -336,6 +339,7 @@ class SearchModel:
         self.lines = {}
         self.count_at = {}
         self.beat = 0
+        self.hits = collections.Counter()
 
     # ------------------------------------------------------------------------
     # Line
@@ -382,6 +386,11 @@ class SearchModel:
         else:
             raise ValueError(f"beat {self.beat}: channel {channel} used before its clear")
 
+        if clr:
+            self.hits["clear on odd index" if j % 2 else "clear on even index"] += 1
+        if j < 2:
+            self.hits["sample index wrap or restart"] += 1
+
         # line and fill count
         counts = self.count_at.setdefault(channel, {})
         if half == 1:
@@ -414,6 +423,7 @@ class SearchModel:
         if half == 0:
             # floor, searching or not
             if complete:
+                self.hits["floor load" if not row.floor_ok else "floor update"] += 1
                 gain = (energy << (2 + cfg.floor_frac)) >> cfg.power_shift
                 if row.floor_ok:
                     row.floor = row.floor + ((gain - row.floor) >> cfg.floor_leak)
@@ -422,17 +432,24 @@ class SearchModel:
                     row.floor_ok = 1
                 assert 0 <= row.floor < (1 << cfg.floor_w)
             if reacq:
+                self.hits["reacq on even half"] += 1
                 self.empty(row)
             elif row.searching and complete and not clr:
+                self.hits["even half evaluated"] += 1
                 row.half_open = 1
                 row.even_p, row.even_k = best_bin(bins)
                 for cand in row.cands:
                     if cand.valid and cand.phase == phase:
                         cand.even = look_part(bins, cand.bin)
         else:
+            if (clr and self.rows.get(channel) is not None and self.rows[channel].half_open) or \
+                    (reacq and even_open):
+                self.hits["clear or reacq between halves"] += 1
             if reacq:
+                self.hits["reacq on odd half"] += 1
                 self.empty(row)
             elif even_open and not clr:
+                self.hits["odd half evaluated"] += 1
                 detection = self.odd_half(row, bins, phase, thresh, even_p, even_k, even_parts)
 
         self.rows[channel] = row
@@ -463,16 +480,23 @@ class SearchModel:
     def odd_half(self, row, bins, phase, thresh, even_p, even_k, even_parts):
         cfg = self.cfg
         passed = False
+        passed_any = False
+        first_passed = None
         for index, cand in enumerate(row.cands):
             if not (cand.valid and cand.phase == phase):
                 continue
             look = max(even_parts[index], look_part(bins, cand.bin))
             cand.sum = min(cand.sum + look, cfg.sum_max)
             cand.looks += 1
+            self.hits["look"] += 1
             if cand.looks == cfg.looks_m:
                 if self.passes(cand, thresh, cfg.looks_m, row.floor):
+                    self.hits["test passed"] += 1
                     passed = True
+                    first_passed = index if not passed_any else first_passed
+                    passed_any = True
                 else:
+                    self.hits["test failed, dropped"] += 1
                     row.cands[index] = Candidate()
 
         if passed:
@@ -486,6 +510,8 @@ class SearchModel:
                         row.cands[chosen].sum * cand.looks < cand.sum * row.cands[chosen].looks:
                     chosen = index
             best = row.cands[chosen]
+            if row.cands[first_passed].looks != cfg.looks_m or chosen != first_passed:
+                self.hits["handoff of another candidate"] += 1
             row.searching = 0
             return {"phase": best.phase, "bin": best.bin, "sum": best.sum,
                     "looks": best.looks, "floor": row.floor}
@@ -499,6 +525,7 @@ class SearchModel:
         for cand in row.cands:
             near_phase = (cand.phase - phase) % cfg.phase_mod in (0, 1, cfg.phase_mod - 1)
             if cand.valid and near_phase and abs(cand.bin - best_k) <= 1:
+                self.hits["entrant blocked" if cand.phase == phase else "entrant blocked, next phase"] += 1
                 return None
         weakest = None
         for index, cand in enumerate(row.cands):
@@ -509,7 +536,12 @@ class SearchModel:
                     cand.sum * row.cands[weakest].looks < row.cands[weakest].sum * cand.looks:
                 weakest = index
         target = row.cands[weakest]
+        if odd_p == even_p:
+            self.hits["best bin tie between halves"] += 1
+        if target.valid and best_p * target.looks <= target.sum:
+            self.hits["entrant too weak"] += 1
         if not target.valid or best_p * target.looks > target.sum:
+            self.hits["entry to a free place" if not target.valid else "entry replacing the weakest"] += 1
             entrant = Candidate()
             entrant.valid = 1
             entrant.phase = phase
@@ -528,3 +560,58 @@ def read_code_table(path):
             if line:
                 words.append(int(line, 16))
     return words
+
+
+# ============================================================================
+# Self-check against a floating-point transform
+# ============================================================================
+def rounding_bound(cfg):
+    """Worst error of the integer FFT, from the rounding of R() and of the
+    twiddles, grown by four at each radix-4 sum."""
+    half_lsb = math.sqrt(2.0) / 2.0
+    twiddle_error = half_lsb / (1 << cfg.tw_frac)
+    largest_a1 = math.sqrt(2.0) * (1 << (cfg.stage_w["A1"] - 1))
+    largest_a2 = math.sqrt(2.0) * (1 << (cfg.stage_w["A2"] - 1))
+    after_b1 = half_lsb + largest_a1 * twiddle_error
+    after_b2 = 4.0 * after_b1 + half_lsb + largest_a2 * twiddle_error
+    return 4.0 * after_b2
+
+
+def self_check(trials=400, seed=1):
+    cfg = Config()
+    tw = Twiddles(cfg)
+    rng = np.random.default_rng(seed)
+    limit = (1 << (cfg.stage_w["a"] - 1)) - 1
+    worst = 0.0
+    for trial in range(trials):
+        ar = rng.integers(-limit, limit + 1, 64)
+        ai = rng.integers(-limit, limit + 1, 64)
+        if trial % 8 == 0:
+            ar = np.full(64, 2 * cfg.q_max * (1 if trial % 16 else -1))
+        x_re, x_im = fft64(cfg, tw, ar, ai)
+        error = np.abs(x_re + 1j * x_im - np.fft.fft(ar + 1j * ai)).max()
+        worst = max(worst, float(error))
+    bound = rounding_bound(cfg)
+    print(f"integer FFT against float over {trials} windows: worst error {worst:.2f}, "
+          f"bound {bound:.2f}")
+
+    # bins of both halves against a zero-padded 128-point transform
+    word = int(rng.integers(0, 1 << 62))
+    x_i = rng.integers(-cfg.q_max, cfg.q_max + 1, 64)
+    x_q = rng.integers(-cfg.q_max, cfg.q_max + 1, 64)
+    padded = np.fft.fft(np.concatenate([2 * (x_i + 1j * x_q) * code_chips(cfg, word),
+                                        np.zeros(64)]))
+    misplaced = 0
+    for half in (0, 1):
+        bins, _ = half_hypothesis(cfg, tw, x_i, x_q, word, half)
+        for k, p in bins:
+            exact = abs(padded[k % 128]) ** 2 / (1 << cfg.power_shift)
+            if abs(math.sqrt(p) - math.sqrt(exact)) > 2 * bound / math.sqrt(1 << cfg.power_shift) + 1:
+                misplaced += 1
+    print(f"bins of both halves outside the bound: {misplaced}")
+    return worst <= bound and misplaced == 0
+
+
+if __name__ == "__main__":
+    import sys
+    sys.exit(0 if self_check() else 1)

@@ -247,7 +247,7 @@ def scenario(name, rng, cfg, codes):
     elif name == "channels_128":
         num_channels = 128
         for channel in range(128):
-            plans.append(Plan(channel, random_mf(rng, sym * 5 // 2), code_of(channel), 40))
+            plans.append(Plan(channel, random_mf(rng, 2 * sym), code_of(channel), 40))
         mode = "round_robin"
     elif name in ("detect_10db", "detect_20db", "detect_30db", "detect_40db"):
         db = int(name[7:9])
@@ -388,6 +388,8 @@ def main():
         handle.write(f"scenario {args.scenario} seed {args.seed} channels {num_channels}\n")
         for key, value in counts.items():
             handle.write(f"{key} {value}\n")
+        for key in sorted(model.hits):
+            handle.write(f"model: {key} {model.hits[key]}\n")
     print(f"{args.scenario}: {counts['beats']} beats, {counts['known']} complete windows, "
           f"{counts['detections']} detections")
 
