@@ -4,19 +4,21 @@
 `include "mtk_defs.vh"
 
 module mtk_filter_array #(
-    parameter NUM_CHANNELS = 128
+    parameter NUM_CHANNELS = 128,
+    parameter TAG_W        = `MTK_TAG_W,
+    parameter BAND_EDGE    = 1
 ) (
     input wire clk,
     input wire rst_n,
 
     input wire                   s_valid,
-    input wire [ `MTK_TAG_W-1:0] s_tag,
+    input wire [      TAG_W-1:0] s_tag,
     input wire [`MTK_SIDE_W-1:0] s_side,
     input wire [`MTK_LINE_W-1:0] s_i,
     input wire [`MTK_LINE_W-1:0] s_q,
 
     output wire                   m_valid,
-    output wire [ `MTK_TAG_W-1:0] m_tag,
+    output wire [      TAG_W-1:0] m_tag,
     output wire [`MTK_SIDE_W-1:0] m_side,
     output wire [`MTK_FILT_W-1:0] m_mf_i,
     output wire [`MTK_FILT_W-1:0] m_mf_q,
@@ -47,8 +49,8 @@ module mtk_filter_array #(
   localparam OUT_W = `MTK_FILT_W;
   localparam CYCLE_W = 4;
   localparam ISSUE_CYCLES = 14;
-  localparam LANES = 6;
-  localparam FILTERS = 5;
+  localparam LANES = (BAND_EDGE != 0) ? 6 : 2;
+  localparam FILTERS = (BAND_EDGE != 0) ? 5 : 1;
   localparam CH_ADDR_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
 
   // Filter codes of the coefficient table
@@ -115,11 +117,11 @@ module mtk_filter_array #(
   end
 
   // Tag and side band, held across the overlap with the next slot
-  reg [ `MTK_TAG_W-1:0] front_tag_reg;
+  reg [      TAG_W-1:0] front_tag_reg;
   reg [`MTK_SIDE_W-1:0] front_side_reg;
-  reg [ `MTK_TAG_W-1:0] back_tag_reg;
+  reg [      TAG_W-1:0] back_tag_reg;
   reg [`MTK_SIDE_W-1:0] back_side_reg;
-  reg [ `MTK_TAG_W-1:0] m_tag_reg;
+  reg [      TAG_W-1:0] m_tag_reg;
   reg [`MTK_SIDE_W-1:0] m_side_reg;
 
   always @(posedge clk) begin
@@ -152,7 +154,8 @@ module mtk_filter_array #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .LINE_W      (LINE_W),
       .PRE_W       (PRE_W),
-      .CH_ADDR_W   (CH_ADDR_W)
+      .CH_ADDR_W   (CH_ADDR_W),
+      .BAND_EDGE   (BAND_EDGE)
   ) u_line (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -188,7 +191,8 @@ module mtk_filter_array #(
   // Filter f is the late run of lane f plus the early run of lane f + 1.
   // Every lane starts at a tap below 8, whose pairs are ready one cycle
   // before the others. The issue strobes feed only the bound checker, and
-  // the slices of the missing runs stay unread.
+  // the slices of the missing runs stay unread. Without the band-edge
+  // filters only lanes 0 and 1 are built, and lane 1 ends after taps 0-2.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [LANES-1:0] lane_issue;
   wire [LANES*ACC_W-1:0] late_acc_i;
@@ -206,10 +210,11 @@ module mtk_filter_array #(
       localparam FIRST_TAP = (lane == 0) ? 3 : 0;
       localparam FIRST_LEN = (lane == 0) ? 14 : (lane == 1) ? 3 : (lane == 2) ? 6 :
           (lane == 3) ? 9 : (lane == 4) ? 11 : 13;
-      localparam SECOND_FILTER = (lane == 0 || lane == 5) ? 0 : lane;
-      localparam SECOND_TAP = (lane == 1) ? 6 : (lane == 2) ? 9 : (lane == 3) ? 11 :
+      localparam LAST = (lane == LANES - 1);
+      localparam SECOND_FILTER = (lane == 0 || LAST) ? 0 : lane;
+      localparam SECOND_TAP = LAST ? 0 : (lane == 1) ? 6 : (lane == 2) ? 9 : (lane == 3) ? 11 :
           (lane == 4) ? 13 : 0;
-      localparam SECOND_LEN = (lane == 0 || lane == 5) ? 0 : ISSUE_CYCLES - FIRST_LEN;
+      localparam SECOND_LEN = (lane == 0 || LAST) ? 0 : ISSUE_CYCLES - FIRST_LEN;
       localparam FIRST_SHIFT = (FIRST_FILTER == FILTER_MF) ? SHIFT_MF :
           (FIRST_FILTER == FILTER_NARROW_A || FIRST_FILTER == FILTER_NARROW_B) ?
           SHIFT_NARROW : SHIFT_WIDE;
@@ -314,13 +319,27 @@ module mtk_filter_array #(
   assign m_side       = m_side_reg;
   assign m_mf_i       = out_i_reg[FILTER_MF*OUT_W+:OUT_W];
   assign m_mf_q       = out_q_reg[FILTER_MF*OUT_W+:OUT_W];
-  assign m_narrow_a_i = out_i_reg[FILTER_NARROW_A*OUT_W+:OUT_W];
-  assign m_narrow_a_q = out_q_reg[FILTER_NARROW_A*OUT_W+:OUT_W];
-  assign m_narrow_b_i = out_i_reg[FILTER_NARROW_B*OUT_W+:OUT_W];
-  assign m_narrow_b_q = out_q_reg[FILTER_NARROW_B*OUT_W+:OUT_W];
-  assign m_wide_a_i   = out_i_reg[FILTER_WIDE_A*OUT_W+:OUT_W];
-  assign m_wide_a_q   = out_q_reg[FILTER_WIDE_A*OUT_W+:OUT_W];
-  assign m_wide_b_i   = out_i_reg[FILTER_WIDE_B*OUT_W+:OUT_W];
-  assign m_wide_b_q   = out_q_reg[FILTER_WIDE_B*OUT_W+:OUT_W];
+
+  generate
+    if (BAND_EDGE != 0) begin : g_band_edge_out
+      assign m_narrow_a_i = out_i_reg[FILTER_NARROW_A*OUT_W+:OUT_W];
+      assign m_narrow_a_q = out_q_reg[FILTER_NARROW_A*OUT_W+:OUT_W];
+      assign m_narrow_b_i = out_i_reg[FILTER_NARROW_B*OUT_W+:OUT_W];
+      assign m_narrow_b_q = out_q_reg[FILTER_NARROW_B*OUT_W+:OUT_W];
+      assign m_wide_a_i   = out_i_reg[FILTER_WIDE_A*OUT_W+:OUT_W];
+      assign m_wide_a_q   = out_q_reg[FILTER_WIDE_A*OUT_W+:OUT_W];
+      assign m_wide_b_i   = out_i_reg[FILTER_WIDE_B*OUT_W+:OUT_W];
+      assign m_wide_b_q   = out_q_reg[FILTER_WIDE_B*OUT_W+:OUT_W];
+    end else begin : g_band_edge_zero
+      assign m_narrow_a_i = {OUT_W{1'b0}};
+      assign m_narrow_a_q = {OUT_W{1'b0}};
+      assign m_narrow_b_i = {OUT_W{1'b0}};
+      assign m_narrow_b_q = {OUT_W{1'b0}};
+      assign m_wide_a_i   = {OUT_W{1'b0}};
+      assign m_wide_a_q   = {OUT_W{1'b0}};
+      assign m_wide_b_i   = {OUT_W{1'b0}};
+      assign m_wide_b_q   = {OUT_W{1'b0}};
+    end
+  endgenerate
 
 endmodule

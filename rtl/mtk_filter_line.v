@@ -7,7 +7,8 @@ module mtk_filter_line #(
     parameter NUM_CHANNELS = 128,
     parameter LINE_W       = `MTK_LINE_W,
     parameter PRE_W        = `MTK_LINE_W + 1,
-    parameter CH_ADDR_W    = 7
+    parameter CH_ADDR_W    = 7,
+    parameter BAND_EDGE    = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -253,7 +254,8 @@ module mtk_filter_line #(
   // Pre-adders
   // ==========================================================================
   // Operand p < 17 is the sum of w[p] and w[32 - p] (w[16] alone for
-  // p = 16), operand 17 + p the difference w[p] - w[32 - p].
+  // p = 16), operand 17 + p the difference w[p] - w[32 - p]. Only the
+  // band-edge b filters take the differences.
   generate
     for (k = 0; k < SUMS; k = k + 1) begin : g_pairs
       wire load = (k < EARLY_PAIRS) ? stage1_reg : stage2_reg;
@@ -268,20 +270,31 @@ module mtk_filter_line #(
       if (k < DIFFS) begin : g_pair
         wire signed [PRE_W-1:0] far_i = {window[32-k][LINE_W-1], window[32-k][LINE_W-1:0]};
         wire signed [PRE_W-1:0] far_q = {window[32-k][SAMPLE_W-1], window[32-k][SAMPLE_W-1:LINE_W]};
-        reg [PRE_W-1:0] diff_i_reg;
-        reg [PRE_W-1:0] diff_q_reg;
 
         always @(posedge clk) begin
           if (load) begin
-            sum_i_reg  <= near_i + far_i;
-            sum_q_reg  <= near_q + far_q;
-            diff_i_reg <= near_i - far_i;
-            diff_q_reg <= near_q - far_q;
+            sum_i_reg <= near_i + far_i;
+            sum_q_reg <= near_q + far_q;
           end
         end
 
-        assign operands_i[(SUMS+k)*PRE_W+:PRE_W] = diff_i_reg;
-        assign operands_q[(SUMS+k)*PRE_W+:PRE_W] = diff_q_reg;
+        if (BAND_EDGE != 0) begin : g_diff
+          reg [PRE_W-1:0] diff_i_reg;
+          reg [PRE_W-1:0] diff_q_reg;
+
+          always @(posedge clk) begin
+            if (load) begin
+              diff_i_reg <= near_i - far_i;
+              diff_q_reg <= near_q - far_q;
+            end
+          end
+
+          assign operands_i[(SUMS+k)*PRE_W+:PRE_W] = diff_i_reg;
+          assign operands_q[(SUMS+k)*PRE_W+:PRE_W] = diff_q_reg;
+        end else begin : g_no_diff
+          assign operands_i[(SUMS+k)*PRE_W+:PRE_W] = {PRE_W{1'b0}};
+          assign operands_q[(SUMS+k)*PRE_W+:PRE_W] = {PRE_W{1'b0}};
+        end
       end else begin : g_centre
         always @(posedge clk) begin
           if (load) begin

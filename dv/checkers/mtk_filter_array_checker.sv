@@ -149,7 +149,8 @@ module mtk_filter_array_checker #(
 endmodule
 
 bind mtk_filter_array mtk_filter_array_checker #(
-    .LANES(LANES)
+    .LANES   (LANES),
+    .PRODUCTS((BAND_EDGE != 0) ? 83 : 17)
 ) u_filter_array_checker (
     .clk        (clk),
     .rst_n      (rst_n),

@@ -4,7 +4,9 @@
 `include "mtk_defs.vh"
 
 module tb_filter_array #(
-    parameter NUM_CHANNELS = 8
+    parameter NUM_CHANNELS = 8,
+    parameter TAG_W        = `MTK_TAG_W,
+    parameter BAND_EDGE    = 1
 );
 
   localparam LATENCY = 18;
@@ -25,20 +27,22 @@ module tb_filter_array #(
   always #5 clk = ~clk;
 
   reg                      s_valid = 1'b0;
-  reg  [   `MTK_TAG_W-1:0] s_tag = '0;
+  reg  [        TAG_W-1:0] s_tag = '0;
   reg  [  `MTK_SIDE_W-1:0] s_side = '0;
   reg  [  `MTK_LINE_W-1:0] s_i = '0;
   reg  [  `MTK_LINE_W-1:0] s_q = '0;
 
   wire                     m_valid;
-  wire [   `MTK_TAG_W-1:0] m_tag;
+  wire [        TAG_W-1:0] m_tag;
   wire [  `MTK_SIDE_W-1:0] m_side;
   wire [  `MTK_FILT_W-1:0] m_out          [OUTPUTS];
   wire                     m_lag_valid;
   wire [2*`MTK_LINE_W-1:0] m_lag          [   LAGS];
 
   mtk_filter_array #(
-      .NUM_CHANNELS(NUM_CHANNELS)
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .TAG_W       (TAG_W),
+      .BAND_EDGE   (BAND_EDGE)
   ) dut (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -85,6 +89,7 @@ module tb_filter_array #(
   int vector_count = 0;
   int vec_gap[MAX_VECTORS];
   logic [`MTK_TAG_W-1:0] vec_tag[MAX_VECTORS];
+  logic [TAG_W-1:0] vec_wide_tag[MAX_VECTORS];
   logic [`MTK_SIDE_W-1:0] vec_side[MAX_VECTORS];
   logic [`MTK_LINE_W-1:0] vec_i[MAX_VECTORS];
   logic [`MTK_LINE_W-1:0] vec_q[MAX_VECTORS];
@@ -128,6 +133,12 @@ module tb_filter_array #(
           lag[3]
       );
       if (got == 19) begin
+        // Bits above the Mintaka-RX tag are random and handed on
+        vec_wide_tag[vector_count] = '0;
+        if (TAG_W > `MTK_TAG_W) vec_wide_tag[vector_count] = {$urandom, $urandom, $urandom, $urandom};
+        vec_wide_tag[vector_count][`MTK_TAG_W-1:0] = vec_tag[vector_count];
+        // Without the band-edge filters their outputs are zero
+        if (BAND_EDGE == 0) for (int k = 2; k < OUTPUTS; k++) value[k] = '0;
         for (int k = 0; k < OUTPUTS; k++) vec_out[vector_count][k] = value[k];
         for (int k = 0; k < LAGS; k++) vec_lag[vector_count][k] = lag[k];
         vector_count++;
@@ -186,7 +197,7 @@ module tb_filter_array #(
       end
       if (n > 0) repeat (gap - 1) @(posedge clk);
       s_valid <= 1'b1;
-      s_tag   <= vec_tag[n];
+      s_tag   <= vec_wide_tag[n];
       s_side  <= vec_side[n];
       s_i     <= vec_i[n];
       s_q     <= vec_q[n];
@@ -296,9 +307,9 @@ module tb_filter_array #(
              cycle - start, LATENCY);
       errors++;
     end
-    if (m_tag !== vec_tag[n] || m_side !== vec_side[n]) begin
+    if (m_tag !== vec_wide_tag[n] || m_side !== vec_side[n]) begin
       $error("seed %0d cycle %0d: sample %0d tag %h side %h, expected %h %h", seed, cycle, n,
-             m_tag, m_side, vec_tag[n], vec_side[n]);
+             m_tag, m_side, vec_wide_tag[n], vec_side[n]);
       errors++;
     end
     for (int k = 0; k < OUTPUTS; k++) begin
