@@ -88,6 +88,12 @@ class Config:
         self.row_w = d["MTK_DS_ROW_W"]
         self.cand_w = d["MTK_DS_CAND_W"]
         self.cand_lsb = d["MTK_DS_ROW_CAND_LSB"]
+        self.places = {}
+        for name in d:
+            if name.startswith(("MTK_DS_ROW_", "MTK_DS_CAND_")) and \
+                    name not in ("MTK_DS_ROW_W", "MTK_DS_CAND_W", "MTK_DS_ROW_CAND_LSB"):
+                msb, lsb = self.field(name)
+                self.places[name] = (lsb, msb - lsb + 1)
         self.fill_full = (1 << self.fill_w) - 1
         self.t_mod = 1 << (self.sidx_w - 1)
         self.phase_mod = 1 << self.phase_w
@@ -236,14 +242,11 @@ def half_hypothesis(cfg, tw, x_i, x_q, word, half):
     else:
         a_re, a_im = complex_product(cfg, 2 * d_i, 2 * d_q, tw.w128[np.arange(64)])
     x_re, x_im = fft64(cfg, tw, a_re, a_im)
-    bins = []
-    for m in range(64):
-        signed = m if m < 32 else m - 64
-        k = 2 * signed + half
-        if abs(k) <= cfg.bin_max:
-            power = (int(x_re[m]) ** 2 + int(x_im[m]) ** 2) >> cfg.power_shift
-            bins.append((k, min(power, cfg.power_max)))
-    bins.sort()
+    power = np.minimum((x_re * x_re + x_im * x_im) >> cfg.power_shift, cfg.power_max)
+    signed = np.where(np.arange(64) < 32, np.arange(64), np.arange(64) - 64)
+    k = 2 * signed + half
+    kept = np.flatnonzero(np.abs(k) <= cfg.bin_max)
+    bins = sorted(zip(k[kept].tolist(), power[kept].tolist()))
     return bins, energy
 
 
@@ -298,8 +301,7 @@ class Row:
 
 
 def put(cfg, word, name, value, base=0):
-    msb, lsb = cfg.field(name)
-    width = msb - lsb + 1
+    lsb, width = cfg.places[name]
     assert -(1 << width) < value < (1 << width), (name, value)
     return word | ((value & ((1 << width) - 1)) << (base + lsb))
 
@@ -346,8 +348,15 @@ class SearchModel:
     # ------------------------------------------------------------------------
     def write_line(self, channel, t, mf_i, mf_q):
         cfg = self.cfg
-        line = self.lines.setdefault(channel, [[None] * cfg.line_len, [None] * cfg.line_len])
-        line[t % 2][(t >> 1) % cfg.line_len] = (quantize(cfg, mf_i), quantize(cfg, mf_q))
+        if channel not in self.lines:
+            self.lines[channel] = {"i": np.zeros((2, cfg.line_len), dtype=np.int64),
+                                   "q": np.zeros((2, cfg.line_len), dtype=np.int64),
+                                   "known": np.zeros((2, cfg.line_len), dtype=bool)}
+        line = self.lines[channel]
+        place = (t % 2, (t >> 1) % cfg.line_len)
+        line["i"][place] = quantize(cfg, mf_i)
+        line["q"][place] = quantize(cfg, mf_q)
+        line["known"][place] = True
 
     def window(self, channel, t):
         """Samples t - 126 .. t (n = 0 oldest), or None where never written."""
@@ -355,13 +364,12 @@ class SearchModel:
         line = self.lines.get(channel)
         if line is None:
             return None
-        sub = line[t % 2]
+        p = t % 2
         u = (t >> 1) % cfg.line_len
-        samples = [sub[(u - (cfg.chips - 1) + n) % cfg.line_len] for n in range(cfg.chips)]
-        if any(s is None for s in samples):
+        places = (u - (cfg.chips - 1) + np.arange(cfg.chips)) % cfg.line_len
+        if not line["known"][p, places].all():
             return None
-        return (np.array([s[0] for s in samples], dtype=np.int64),
-                np.array([s[1] for s in samples], dtype=np.int64))
+        return line["i"][p, places], line["q"][p, places]
 
     # ------------------------------------------------------------------------
     # One beat
@@ -465,6 +473,13 @@ class SearchModel:
             "det": detection,
         }
         return result
+
+    def reset(self):
+        """Unit reset: rows are lost, and line samples of beats in flight may be."""
+        self.rows.clear()
+        self.lines.clear()
+        self.count_at.clear()
+        self.hits["reset"] += 1
 
     def empty(self, row):
         row.cands = [Candidate() for _ in range(self.cfg.cands)]

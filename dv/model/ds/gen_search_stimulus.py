@@ -5,7 +5,9 @@
 """Writes one code search test into --out:
 
     codes.hex    code table, one 64-bit word per entry, bit n = chip n
-    beats.txt    one line per beat: idle slots before it, tag, mf_i, mf_q (hex)
+    beats.txt    one line per beat: idle slots before it, tag, mf_i, mf_q (hex);
+                 idle -1 resets the unit with earlier beats in flight and
+                 presents the beat in the first cycle after the reset
     expect.txt   one line per beat, from the reference model:
                  channel half known energy searching det phase bin sum looks
                  floor row(hex) count k0 p0 k1 p1 ...
@@ -208,6 +210,7 @@ def scenario(name, rng, cfg, codes):
     mode = "random"
     idle = 0.0
     num_channels = 4
+    resets = 0
 
     def code_of(channel):
         return channel % cfg.codes
@@ -313,6 +316,14 @@ def scenario(name, rng, cfg, codes):
             plan.event(7 * sym + 3, reacq=1)
         num_channels = 8
         idle = 0.1
+    elif name == "reset":
+        for channel in range(4):
+            bursts = [Burst(sym + 2 * channel, codes[code_of(channel)], 12,
+                            600.0 * channel - 1000.0, 16.0)] if channel % 2 else []
+            add_burst_plan(channel, 9 * sym, bursts)
+        truth.clear()
+        resets = 3
+        idle = 0.05
     elif name == "codes":
         num_channels = 8
         for channel in range(8):
@@ -328,7 +339,23 @@ def scenario(name, rng, cfg, codes):
         idle = 0.2
     else:
         raise SystemExit(f"unknown scenario {name}")
-    return plans, truth, mode, idle, num_channels
+    return plans, truth, mode, idle, num_channels, resets
+
+
+def add_resets(rng, cfg, slots, resets):
+    """Marks resets with idle -1 and sets CLR on each channel's next beat."""
+    slots = [list(slot) for slot in slots]
+    for point in sorted(rng.integers(len(slots) // 4, len(slots), resets)):
+        slots[point][0] = -1
+        pending = set()
+        for slot in slots[point:]:
+            if slot[0] == -1 and slot is not slots[point]:
+                break
+            channel = ref.tag_get(cfg, slot[1], "MTK_TAG_CH")
+            if channel not in pending:
+                pending.add(channel)
+                slot[1] = ref.tag_set(cfg, slot[1], "MTK_TAG_CLR", 1)
+    return [tuple(slot) for slot in slots]
 
 
 # ============================================================================
@@ -344,8 +371,8 @@ def main():
     cfg = ref.Config()
     codes = ref.read_code_table(CODE_FILE)[:cfg.codes]
     rng = np.random.default_rng(args.seed)
-    plans, truth, mode, idle, num_channels = scenario(args.scenario, rng, cfg, codes)
-    slots = schedule(rng, plans, cfg, mode, idle)
+    plans, truth, mode, idle, num_channels, resets = scenario(args.scenario, rng, cfg, codes)
+    slots = add_resets(rng, cfg, schedule(rng, plans, cfg, mode, idle), resets)
     model = ref.SearchModel(cfg, codes)
     os.makedirs(args.out, exist_ok=True)
 
@@ -362,6 +389,8 @@ def main():
         for number, (waiting, tag, mf_i, mf_q) in enumerate(slots):
             beats_file.write(f"{waiting} {tag:0{tag_digits}X} {mf_i & 0xFFFF:04X} "
                              f"{mf_q & 0xFFFF:04X}\n")
+            if waiting < 0:
+                model.reset()
             result = model.step(tag, mf_i, mf_q)
             local = channel_beats.get(result["channel"], 0)
             channel_beats[result["channel"]] = local + 1

@@ -191,8 +191,14 @@ module tb_ds_search #(
     if (beats == 0) $fatal(1, "no beats in %s", stim_dir);
   endtask
 
-  // Counters of the checks
+  // Counters of the checks, and of expected results lost to a reset
+  integer resets = 0;
+  integer lost_bin_sets = 0;
+  integer lost_energies = 0;
+  integer lost_detections = 0;
   integer outputs = 0;
+  integer outputs_compared = 0;
+  integer rows_compared = 0;
   integer detections = 0;
   integer latency = -1;
 
@@ -254,9 +260,18 @@ module tb_ds_search #(
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
 
-    // First beat in the first cycle after reset
+    // First beat in the first cycle after reset. A beat marked -1 follows a
+    // reset that lands while earlier beats are in flight.
     for (int n = 0; n < beats; n++) begin
-      if (n > 0) repeat (SLOT * (beat_idle[n] + 1) - 1) @(posedge clk);
+      if (beat_idle[n] < 0) begin
+        repeat ($urandom_range(3 * SLOT, 1)) @(posedge clk);
+        rst_n <= 1'b0;
+        repeat ($urandom_range(3, 1)) @(posedge clk);
+        rst_n <= 1'b1;
+        resets++;
+      end else if (n > 0) begin
+        repeat (SLOT * (beat_idle[n] + 1) - 1) @(posedge clk);
+      end
       s_valid <= 1'b1;
       s_tag   <= beat_tag[n];
       s_mf_i  <= beat_i[n];
@@ -297,7 +312,15 @@ module tb_ds_search #(
     integer k;
     integer p;
     integer expected_count;
-    if (rst_n) begin
+    if (!rst_n) begin
+      if (open_beat >= 0 && exp_known[open_beat]) lost_bin_sets++;
+      for (int b = starts; b < issue_cycle.size(); b++) begin
+        lost_bin_sets += exp_known[b];
+        lost_energies += exp_known[b];
+      end
+      open_beat = -1;
+      starts = issue_cycle.size();
+    end else begin
       // lanes of the open beat
       for (int l = 0; l < LANES; l++) begin
         if (lane_valid[l] === 1'b1) begin
@@ -368,6 +391,7 @@ module tb_ds_search #(
   integer rows = 0;
 
   always @(posedge clk) begin
+    if (!rst_n) rows = issue_cycle.size();
     if (rst_n && bank_wr_en === 1'b1) begin
       if (rows >= beats) mismatch(rows, "u_bank wr_en", "no more beats", "a write");
       if (bank_wr_addr !== exp_channel[rows][ADDR_W-1:0])
@@ -375,6 +399,7 @@ module tb_ds_search #(
                  "%0d", bank_wr_addr));
       if (bank_wr_data !== exp_row[rows]) report_row(rows, bank_wr_data);
       rows++;
+      rows_compared++;
     end else if (rst_n && bank_wr_en !== 1'b0) begin
       mismatch(rows, "u_bank wr_en", "0 or 1", $sformatf("%b", bank_wr_en));
     end
@@ -444,6 +469,10 @@ module tb_ds_search #(
   // ==========================================================================
   always @(posedge clk) begin
     integer beat;
+    if (!rst_n) begin
+      for (int b = outputs; b < issue_cycle.size(); b++) lost_detections += exp_det[b];
+      outputs = issue_cycle.size();
+    end
     if (rst_n && m_valid === 1'b1) begin
       beat = outputs;
       if (beat >= beats) mismatch(beat, "m_valid", "no more beats", "a strobe");
@@ -485,6 +514,7 @@ module tb_ds_search #(
                  exp_channel[beat], m_det_phase, $signed(m_det_bin), m_det_sum, m_det_looks);
       end
       outputs++;
+      outputs_compared++;
     end else if (rst_n && m_valid !== 1'b0) begin
       mismatch(outputs, "m_valid", "0 or 1", $sformatf("%b", m_valid));
     end
@@ -503,14 +533,21 @@ module tb_ds_search #(
     if (rows != beats) mismatch(rows, "row count", $sformatf("%0d", beats), $sformatf("%0d", rows));
     if (outputs != beats)
       mismatch(outputs, "m_valid count", $sformatf("%0d", beats), $sformatf("%0d", outputs));
-    if (bin_sets_checked != known_beats || energies_checked != known_beats)
-      mismatch(-1, "complete windows compared", $sformatf("%0d", known_beats), $sformatf(
-               "%0d bin sets, %0d energies", bin_sets_checked, energies_checked));
-    if (detections != exp_detections)
-      mismatch(-1, "detections", $sformatf("%0d", exp_detections), $sformatf("%0d", detections));
+    if (bin_sets_checked != known_beats - lost_bin_sets ||
+        energies_checked != known_beats - lost_energies)
+      mismatch(-1, "complete windows compared", $sformatf(
+               "%0d and %0d", known_beats - lost_bin_sets, known_beats - lost_energies),
+               $sformatf("%0d bin sets, %0d energies", bin_sets_checked, energies_checked));
+    if (detections != exp_detections - lost_detections)
+      mismatch(-1, "detections", $sformatf("%0d", exp_detections - lost_detections), $sformatf(
+               "%0d", detections));
     if (known_beats == 0) $fatal(1, "tb_ds_search: no complete window compared");
     $display("compared: %0d beats, %0d bin sets, %0d bins, %0d energies, %0d rows, %0d detections",
-             outputs, bin_sets_checked, bins_checked, energies_checked, rows, detections);
+             outputs_compared, bin_sets_checked, bins_checked, energies_checked, rows_compared,
+             detections);
+    if (resets > 0)
+      $display("%0d resets, results of %0d bin sets and %0d detections in flight dropped", resets,
+               lost_bin_sets, lost_detections);
     $display("TEST PASSED");
     $finish;
   endtask
