@@ -4,12 +4,17 @@
 `include "mtk_defs.vh"
 
 module mtk_frame_sync #(
-    parameter NUM_CHANNELS = 128
+    parameter NUM_CHANNELS   = 128,
+    parameter TAG_W          = `MTK_TAG_W,
+    parameter HDR_SEL_LSB    = 59,
+    parameter HDR_SEL_W      = `MTK_RATE_W,
+    parameter SEARCH_TIMEOUT = 127,
+    parameter REACQ_IDLE     = 0
 ) (
     input  wire                        clk,
     input  wire                        rst_n,
     input  wire                        s_valid,
-    input  wire [      `MTK_TAG_W-1:0] s_tag,
+    input  wire [           TAG_W-1:0] s_tag,
     input  wire [     `MTK_SIDE_W-1:0] s_side,
     input  wire                        s_bit,
     input  wire [     `MTK_SOFT_W-1:0] s_soft,
@@ -28,7 +33,7 @@ module mtk_frame_sync #(
     output reg  [                 7:0] fr_byte,
     output reg  [     `MTK_BIDX_W-1:0] fr_index,
     output reg  [      `MTK_IDX_W-1:0] fr_timestamp,
-    output reg  [     `MTK_RATE_W-1:0] fr_rate,
+    output reg  [       HDR_SEL_W-1:0] fr_rate,
     output reg  [     `MTK_RSSI_W-1:0] fr_rssi,
     output reg  [     `MTK_FREQ_W-1:0] fr_freq,
     output reg  [      `MTK_SNR_W-1:0] fr_snr,
@@ -61,7 +66,7 @@ module mtk_frame_sync #(
   localparam [STATE_W-1:0] ST_PAYLOAD = 3'd3;
   localparam [STATE_W-1:0] ST_CRC = 3'd4;
 
-  localparam [TIMER_W-1:0] SEARCH_TIMEOUT = 7'd127;
+  localparam [TIMER_W-1:0] TIMEOUT = SEARCH_TIMEOUT[TIMER_W-1:0];
   localparam [LOST_W-1:0] LOST_LIMIT = 5'd16;
   localparam [7:0] MAX_LENGTH = `MTK_MAX_LEN;
 
@@ -85,7 +90,7 @@ module mtk_frame_sync #(
   // Input capture and slot sequencer
   // ==========================================================================
   reg [            3:0] stage_reg;
-  reg [ `MTK_TAG_W-1:0] tag_reg;
+  reg [      TAG_W-1:0] tag_reg;
   reg [`MTK_SIDE_W-1:0] side_reg;
   reg                   bit_reg;
   reg                   lock_reg;
@@ -159,8 +164,10 @@ module mtk_frame_sync #(
   wire row_in_frame = (row_state == ST_LENGTH) || (row_state == ST_PAYLOAD) ||
                       (row_state == ST_CRC);
 
-  // A reacquire restarts the search history outside a frame
+  // A reacquire restarts the search history outside a frame, and with
+  // REACQ_IDLE also ends a search
   wire restart_search = reacquire && !row_in_frame;
+  wire restart_idle = (REACQ_IDLE != 0) && restart_search;
   reg [ROW_W-1:0] row_restarted;
 
   always @(*) begin
@@ -170,15 +177,20 @@ module mtk_frame_sync #(
       row_restarted[ROW_RUN_LSB+:4]       = 4'd0;
       row_restarted[ROW_DOTS_LSB+:HIST_W] = {HIST_W{1'b0}};
     end
+    if (restart_idle) begin
+      row_restarted[ROW_STATE_LSB+:STATE_W] = ST_IDLE;
+    end
   end
 
   reg [ROW_W-1:0] row_reg;
   reg             abort_clear_reg;
+  reg             restart_idle_reg;
 
   always @(posedge clk) begin
     if (stage_reg[0]) begin
-      row_reg         <= row_restarted;
-      abort_clear_reg <= abort_clear;
+      row_reg          <= row_restarted;
+      abort_clear_reg  <= abort_clear;
+      restart_idle_reg <= restart_idle;
     end
   end
 
@@ -273,7 +285,8 @@ module mtk_frame_sync #(
   wire sync_hit = hit_normal_reg || hit_inverted_reg;
   // LOCK does not gate sync found, because the dotting run already shows that
   // the decisions are right
-  wire start = !in_frame && sync_hit && squelch && !tag_reg[`MTK_TAG_CFGPEND];
+  wire start = !in_frame && sync_hit && squelch && !tag_reg[`MTK_TAG_CFGPEND] &&
+      !restart_idle_reg;
   wire search_restart = dotting_reg || settle;
   wire byte_done = (count_reg[2:0] == 3'd7);
   wire crc_done = (count_reg == 4'd15);
@@ -285,7 +298,7 @@ module mtk_frame_sync #(
   wire frame_end = (state_reg == ST_CRC) && crc_done && !frame_abort;
   wire payload_byte = (state_reg == ST_PAYLOAD) && byte_done && !frame_abort;
   wire search_timeout = (state_reg == ST_SEARCH) && !start && !search_restart &&
-      (timer_reg >= SEARCH_TIMEOUT);
+      (timer_reg >= TIMEOUT);
 
   // Only a search that saw SETTLE reacquires at its timeout. Any other leaves
   // the estimator in WAIT, and its REACQ, 8 beats late, could discard an
@@ -354,7 +367,7 @@ module mtk_frame_sync #(
         state_next = ST_IDLE;
       end
     endcase
-    if (frame_abort) begin
+    if (frame_abort || restart_idle_reg) begin
       state_next = ST_IDLE;
     end
   end
@@ -388,7 +401,7 @@ module mtk_frame_sync #(
                                       `MTK_FR_START;
 
   wire reacq_event = frame_end || frame_abort || (search_timeout && settled_reg) ||
-      (slip_reg && !clear);
+      (slip_reg && !clear && !restart_idle_reg);
   wire config_event = tag_reg[`MTK_TAG_CFGPEND] && !busy_next;
   wire event_any = config_event || reacq_event || start;
   wire [`MTK_IDX_W-1:0] sample_index = tag_reg[`MTK_TAG_IDX];
@@ -416,7 +429,7 @@ module mtk_frame_sync #(
       fr_byte      <= payload_byte ? data_byte : 8'd0;
       fr_index     <= payload_byte ? index_reg[`MTK_BIDX_W-1:0] : {`MTK_BIDX_W{1'b0}};
       fr_timestamp <= sample_index;
-      fr_rate      <= tag_reg[`MTK_TAG_RATE];
+      fr_rate      <= tag_reg[HDR_SEL_LSB+:HDR_SEL_W];
       fr_rssi      <= side_reg[`MTK_SIDE_RSSI];
       fr_freq      <= freq_reg;
       fr_snr       <= snr_reg;
@@ -468,8 +481,17 @@ module mtk_frame_sync #(
   wire unused_inputs = ^{s_soft, tag_reg[`MTK_TAG_SIDX], tag_reg[`MTK_TAG_DPHASE],
                          tag_reg[`MTK_TAG_TRACK], tag_reg[`MTK_TAG_DSTROBE],
                          tag_reg[`MTK_TAG_CH], tag_reg[`MTK_TAG_SQ_LEVEL],
-                         side_reg[`MTK_SIDE_FREQ], hist_next[HIST_W],
-                         dots_next[HIST_W]};
+                         tag_reg[`MTK_TAG_RATE], side_reg[`MTK_SIDE_FREQ],
+                         hist_next[HIST_W], dots_next[HIST_W]};
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Tag bits above the Mintaka-RX tag serve only the header selection
+  generate
+    if (TAG_W > `MTK_TAG_W) begin : g_upper_tag
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_upper = ^tag_reg[TAG_W-1:`MTK_TAG_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
 
 endmodule

@@ -4,12 +4,13 @@
 `include "mtk_defs.vh"
 
 module mtk_frame_sync_checker #(
-    parameter NUM_CHANNELS = 128
+    parameter NUM_CHANNELS = 128,
+    parameter TAG_W        = `MTK_TAG_W
 ) (
     input wire                    clk,
     input wire                    rst_n,
     input wire                    s_valid,
-    input wire [  `MTK_TAG_W-1:0] s_tag,
+    input wire [       TAG_W-1:0] s_tag,
     input wire                    ev_valid,
     input wire [   `MTK_CH_W-1:0] ev_channel,
     input wire [   `MTK_EV_W-1:0] ev_code,
@@ -211,7 +212,8 @@ module mtk_frame_sync_checker #(
 endmodule
 
 bind mtk_frame_sync mtk_frame_sync_checker #(
-    .NUM_CHANNELS(NUM_CHANNELS)
+    .NUM_CHANNELS(NUM_CHANNELS),
+    .TAG_W       (TAG_W)
 ) u_frame_sync_checker (
     .clk       (clk),
     .rst_n     (rst_n),

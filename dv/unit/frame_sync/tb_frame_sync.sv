@@ -4,7 +4,13 @@
 `timescale 1ns / 1ps
 `include "mtk_defs.vh"
 
-module tb_frame_sync;
+module tb_frame_sync #(
+    parameter TAG_W          = `MTK_TAG_W,
+    parameter HDR_SEL_LSB    = 59,
+    parameter HDR_SEL_W      = `MTK_RATE_W,
+    parameter SEARCH_TIMEOUT = 127,
+    parameter REACQ_IDLE     = 0
+);
 
   localparam N = 4;
   localparam SLOT = 16;
@@ -32,7 +38,7 @@ module tb_frame_sync;
   reg  [             N*4-1:0] cfg_dot_run = '0;
   bit                         drop_sent;
   reg                         s_valid = 1'b0;
-  reg  [      `MTK_TAG_W-1:0] s_tag = '0;
+  reg  [           TAG_W-1:0] s_tag = '0;
   reg  [     `MTK_SIDE_W-1:0] s_side = '0;
   reg                         s_bit = 1'b0;
   reg  [     `MTK_SOFT_W-1:0] s_soft = '0;
@@ -51,7 +57,7 @@ module tb_frame_sync;
   wire [                 7:0] fr_byte;
   wire [     `MTK_BIDX_W-1:0] fr_index;
   wire [      `MTK_IDX_W-1:0] fr_timestamp;
-  wire [     `MTK_RATE_W-1:0] fr_rate;
+  wire [       HDR_SEL_W-1:0] fr_rate;
   wire [     `MTK_RSSI_W-1:0] fr_rssi;
   wire [     `MTK_FREQ_W-1:0] fr_freq;
   wire [      `MTK_SNR_W-1:0] fr_snr;
@@ -67,7 +73,12 @@ module tb_frame_sync;
   wire [     `MTK_FREQ_W-1:0] st_freq;
 
   mtk_frame_sync #(
-      .NUM_CHANNELS(N)
+      .NUM_CHANNELS  (N),
+      .TAG_W         (TAG_W),
+      .HDR_SEL_LSB   (HDR_SEL_LSB),
+      .HDR_SEL_W     (HDR_SEL_W),
+      .SEARCH_TIMEOUT(SEARCH_TIMEOUT),
+      .REACQ_IDLE    (REACQ_IDLE)
   ) dut (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -138,6 +149,7 @@ module tb_frame_sync;
   logic   [31:0] idx           [N];
   logic   [ 3:0] gen           [N];
   logic   [ 1:0] rate          [N];
+  int            header_sel    [N];
   int            errors = 0;
   int            seed;
   string         mode;
@@ -296,6 +308,9 @@ module tb_frame_sync;
     s_tag[`MTK_TAG_DOT_RUN]  = cfg_dot_run[ch*4+:4];
     s_tag[`MTK_TAG_CRC_DROP] = drop_sent;
     s_tag[`MTK_TAG_SQ_LEVEL] = 8'($urandom);
+    // Header selection, RATE itself unless it lies above the Mintaka-RX tag
+    if (TAG_W > `MTK_TAG_W) s_tag[TAG_W-1:`MTK_TAG_W] = {$urandom, $urandom};
+    s_tag[HDR_SEL_LSB+:HDR_SEL_W] = header_sel[ch][HDR_SEL_W-1:0];
     s_side                   = '0;
     s_side[`MTK_SIDE_RSSI]   = 8'(idx[ch] * 3 + ch);
     s_side[`MTK_SIDE_SQ]     = s.sq;
@@ -366,7 +381,8 @@ module tb_frame_sync;
     end else begin
       case (s.rec_op)
         `MTK_FR_START: begin
-          if (seen_ts != idx[ch] || seen_rate != rate[ch] || seen_rssi != 8'(idx[ch] * 3 + ch) ||
+          if (seen_ts != idx[ch] || seen_rate != header_sel[ch] ||
+              seen_rssi != 8'(idx[ch] * 3 + ch) ||
               seen_freq != 16'(idx[ch] * 5 + 100 * ch) || (seen_flags & 2) != s.rec_flags) begin
             $error("%s: START fields ts %0d rate %0d rssi %0d freq %0d flags %0d, expected ts %0d",
                    where, seen_ts, seen_rate, seen_rssi, seen_freq, seen_flags, idx[ch]);
@@ -991,6 +1007,100 @@ module tb_frame_sync;
     test_good();
   endtask
 
+  // Search timeout at SEARCH_TIMEOUT symbols, opened by the squelch and by
+  // SETTLE, the second with REACQ
+  task automatic test_search_timeout();
+    for (int ch = 0; ch < N; ch++) set_config(ch, 8, 1);
+    for (int ch = 0; ch < N; ch += 2) begin
+      add_idle(ch, 2 + ch, 1'b0);
+      for (int k = 0; k < SEARCH_TIMEOUT; k++) begin
+        sym_t s = idle_symbol(k % 3 == 0, 1'b1);
+        s.busy = 1;
+        stream[ch].push_back(s);
+      end
+      begin
+        sym_t s = idle_symbol(1'b1, 1'b0);
+        s.busy = 0;
+        stream[ch].push_back(s);
+      end
+      add_idle(ch, 3, 1'b0);
+    end
+    for (int ch = 1; ch < N; ch += 2) begin
+      add_idle(ch, 2 + ch, 1'b0);
+      for (int k = 0; k < 3; k++) begin
+        sym_t s = idle_symbol(1'b0, 1'b0);
+        s.settle = 1'b1;
+        s.busy   = 1;
+        stream[ch].push_back(s);
+      end
+      for (int k = 0; k < SEARCH_TIMEOUT; k++) begin
+        sym_t s = idle_symbol(k % 3 == 0, 1'b0);
+        s.busy = (k < SEARCH_TIMEOUT - 1) ? 1 : 0;
+        s.ev_code = (k < SEARCH_TIMEOUT - 1) ? NONE : `MTK_EV_REACQ;
+        stream[ch].push_back(s);
+      end
+      add_idle(ch, 3, 1'b0);
+    end
+    run_streams();
+    clear_all();
+  endtask
+
+  // REACQ in a search ends it with REACQ_IDLE and only restarts the history
+  // without, and changes nothing in a frame
+  task automatic test_reacq_search();
+    byte unsigned payload[];
+    int sync_at;
+    for (int ch = 0; ch < N; ch++) set_config(ch, 8, 1);
+    random_payload(payload, 4);
+    // channel 0: search opened by the squelch
+    add_idle(0, 2, 1'b0);
+    for (int k = 0; k < 10; k++) begin
+      sym_t s = idle_symbol(k % 3 == 0, 1'b1);
+      s.busy = 1;
+      stream[0].push_back(s);
+    end
+    // channel 1: search opened by SETTLE, whose timeout would reacquire
+    add_idle(1, 2, 1'b0);
+    for (int k = 0; k < 10; k++) begin
+      sym_t s = idle_symbol(k % 3 == 0, 1'b0);
+      s.settle = (k < 3);
+      s.busy   = 1;
+      stream[1].push_back(s);
+    end
+    // channel 2: search with a disable pending, CONFIG once idle
+    add_idle(2, 2, 1'b0);
+    for (int k = 0; k < 10; k++) begin
+      sym_t s = idle_symbol(k % 3 == 0, 1'b1);
+      s.cfgpend = 1'b1;
+      s.busy    = 1;
+      stream[2].push_back(s);
+    end
+    for (int ch = 0; ch < 3; ch++) begin
+      sym_t s = idle_symbol(1'b0, 1'b0);
+      s.reacq   = 1'b1;
+      s.cfgpend = (ch == 2);
+      s.busy    = REACQ_IDLE ? 0 : 1;
+      s.ev_code = (ch == 2 && REACQ_IDLE) ? `MTK_EV_CONFIG : NONE;
+      stream[ch].push_back(s);
+      // Without REACQ_IDLE the search runs on to its timeout
+      for (int k = 0; k < (REACQ_IDLE ? SEARCH_TIMEOUT + 8 : 3); k++) begin
+        sym_t t = idle_symbol(1'b0, 1'b0);
+        t.cfgpend = (ch == 2);
+        t.busy    = REACQ_IDLE ? 0 : 1;
+        t.ev_code = (ch == 2 && REACQ_IDLE) ? `MTK_EV_CONFIG : NONE;
+        stream[ch].push_back(t);
+      end
+    end
+    // channel 3: REACQ inside a frame
+    add_idle(3, 2, 1'b0);
+    add_frame(3, payload, 1'b0, 1'b0, 4, 0, 0, sync_at);
+    stream[3][sync_at+5].reacq = 1'b1;
+    stream[3][sync_at+20].reacq = 1'b1;
+    add_idle(3, 3, 1'b0);
+    run_streams();
+    clear_all();
+  endtask
+
   // Back-to-back frames with random settings on every channel
   task automatic test_random(int frames);
     byte unsigned payload[];
@@ -1100,6 +1210,7 @@ module tb_frame_sync;
       idx[ch]      = $urandom;
       gen[ch]      = $urandom;
       rate[ch]     = ch % 3;
+      header_sel[ch] = (HDR_SEL_LSB >= `MTK_TAG_W) ? $urandom_range((1 << HDR_SEL_W) - 1) : rate[ch];
     end
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -1129,6 +1240,8 @@ module tb_frame_sync;
       "noise":       test_noise(symbols, dot_run, sync_err, max_starts);
       "random":      test_random(frames);
       "reset":       test_reset();
+      "timeout_set": test_search_timeout();
+      "reacq":       test_reacq_search();
       "all": begin
         test_good();
         test_inverted();
