@@ -4,7 +4,8 @@
 `include "mtk_defs.vh"
 
 module mtk_axis_reader #(
-    parameter NUM_CHANNELS = 128
+    parameter NUM_CHANNELS = 128,
+    parameter HDR_SEL_W    = `MTK_RATE_W
 ) (
     input wire clk,
     input wire rst_n,
@@ -23,7 +24,7 @@ module mtk_axis_reader #(
     input  wire [        `MTK_IDX_W-1:0] header_timestamp,
     input  wire [       `MTK_FREQ_W-1:0] header_freq,
     input  wire [       `MTK_RSSI_W-1:0] header_rssi,
-    input  wire [       `MTK_RATE_W-1:0] header_rate,
+    input  wire [         HDR_SEL_W-1:0] header_rate,
     input  wire                          header_inv,
 
     output wire                            page_rd_en,
@@ -52,6 +53,7 @@ module mtk_axis_reader #(
   localparam FIFO_AW = 3;
   localparam FIFO_CNT_W = 4;
   localparam HEADER_WORDS = `MTK_HDR_WORDS;
+  localparam HEADER_SEL_LSB = 20;
 
   // ==========================================================================
   // Frame being fetched
@@ -180,7 +182,7 @@ module mtk_axis_reader #(
     header_word0[`MTK_HDR0_CRCERR] = stage_crc_err_reg;
     header_word0[`MTK_HDR0_INV] = header_inv;
     header_word0[`MTK_HDR0_CLIP] = stage_clip_reg;
-    header_word0[`MTK_HDR0_RATE] = header_rate;
+    header_word0[HEADER_SEL_LSB+:HDR_SEL_W] = header_rate;
 
     header_word1 = {WORD_W{1'b0}};
     header_word1[`MTK_HDR1_FREQ] = header_freq;

@@ -4,7 +4,8 @@
 `include "mtk_defs.vh"
 
 module mtk_frame_out #(
-    parameter NUM_CHANNELS = 128
+    parameter NUM_CHANNELS = 128,
+    parameter HDR_SEL_W    = `MTK_RATE_W
 ) (
     input wire clk,
     input wire rst_n,
@@ -15,7 +16,7 @@ module mtk_frame_out #(
     input wire [                7:0] fr_byte,
     input wire [    `MTK_BIDX_W-1:0] fr_index,
     input wire [     `MTK_IDX_W-1:0] fr_timestamp,
-    input wire [    `MTK_RATE_W-1:0] fr_rate,
+    input wire [      HDR_SEL_W-1:0] fr_rate,
     input wire [    `MTK_RSSI_W-1:0] fr_rssi,
     input wire [    `MTK_FREQ_W-1:0] fr_freq,
     input wire [     `MTK_SNR_W-1:0] fr_snr,
@@ -54,7 +55,7 @@ module mtk_frame_out #(
   localparam WRITE_PHASE = 4'd0;
 
   // Record as held in the buffer
-  localparam REC_W = CH_IDX_W + `MTK_FR_OP_W + 8 + `MTK_BIDX_W + `MTK_IDX_W + `MTK_RATE_W +
+  localparam REC_W = CH_IDX_W + `MTK_FR_OP_W + 8 + `MTK_BIDX_W + `MTK_IDX_W + HDR_SEL_W +
       `MTK_RSSI_W + `MTK_FREQ_W + `MTK_SNR_W + `MTK_LEN_W + `MTK_FR_FLAGS_W + `MTK_ABORT_W;
 
   // Header row of a page, captured at START
@@ -62,7 +63,7 @@ module mtk_frame_out #(
   localparam HDR_FREQ_LSB = HDR_TS_LSB + `MTK_IDX_W;
   localparam HDR_RSSI_LSB = HDR_FREQ_LSB + `MTK_FREQ_W;
   localparam HDR_RATE_LSB = HDR_RSSI_LSB + `MTK_RSSI_W;
-  localparam HDR_INV_BIT = HDR_RATE_LSB + `MTK_RATE_W;
+  localparam HDR_INV_BIT = HDR_RATE_LSB + HDR_SEL_W;
   localparam HDR_W = HDR_INV_BIT + 1;
 
   // Queue entry, completed at END
@@ -106,7 +107,7 @@ module mtk_frame_out #(
   reg [7:0] rec_byte_reg;
   reg [`MTK_BIDX_W-1:0] rec_index_reg;
   reg [`MTK_IDX_W-1:0] rec_timestamp_reg;
-  reg [`MTK_RATE_W-1:0] rec_rate_reg;
+  reg [HDR_SEL_W-1:0] rec_rate_reg;
   reg [`MTK_RSSI_W-1:0] rec_rssi_reg;
   reg [`MTK_FREQ_W-1:0] rec_freq_reg;
   reg [`MTK_SNR_W-1:0] rec_snr_reg;
@@ -288,7 +289,7 @@ module mtk_frame_out #(
   assign header_wr_data[HDR_TS_LSB+:`MTK_IDX_W]    = rec_timestamp_reg;
   assign header_wr_data[HDR_FREQ_LSB+:`MTK_FREQ_W] = rec_freq_reg;
   assign header_wr_data[HDR_RSSI_LSB+:`MTK_RSSI_W] = rec_rssi_reg;
-  assign header_wr_data[HDR_RATE_LSB+:`MTK_RATE_W] = rec_rate_reg;
+  assign header_wr_data[HDR_RATE_LSB+:HDR_SEL_W]   = rec_rate_reg;
   assign header_wr_data[HDR_INV_BIT]               = rec_flags_reg[`MTK_FR_FLAG_INV];
 
   mtk_sram_1p #(
@@ -378,7 +379,8 @@ module mtk_frame_out #(
   // Stream reader
   // ==========================================================================
   mtk_axis_reader #(
-      .NUM_CHANNELS(N)
+      .NUM_CHANNELS(N),
+      .HDR_SEL_W   (HDR_SEL_W)
   ) u_reader (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -395,7 +397,7 @@ module mtk_frame_out #(
       .header_timestamp(header_rd_data[HDR_TS_LSB+:`MTK_IDX_W]),
       .header_freq     (header_rd_data[HDR_FREQ_LSB+:`MTK_FREQ_W]),
       .header_rssi     (header_rd_data[HDR_RSSI_LSB+:`MTK_RSSI_W]),
-      .header_rate     (header_rd_data[HDR_RATE_LSB+:`MTK_RATE_W]),
+      .header_rate     (header_rd_data[HDR_RATE_LSB+:HDR_SEL_W]),
       .header_inv      (header_rd_data[HDR_INV_BIT]),
       .page_rd_en      (page_rd_en),
       .page_rd_addr    (page_rd_addr),

@@ -2,7 +2,8 @@
 // tb_frame_out.sv : frame output test with a reference model
 // ============================================================================
 module tb_frame_out #(
-    parameter NUM_CHANNELS = 8
+    parameter NUM_CHANNELS = 8,
+    parameter HDR_SEL_W    = 2
 );
 
   localparam N = NUM_CHANNELS;
@@ -48,7 +49,7 @@ module tb_frame_out #(
   logic [7:0]   fr_byte = '0;
   logic [5:0]   fr_index = '0;
   logic [31:0]  fr_timestamp = '0;
-  logic [1:0]   fr_rate = '0;
+  logic [HDR_SEL_W-1:0] fr_rate = '0;
   logic [7:0]   fr_rssi = '0;
   logic [15:0]  fr_freq = '0;
   logic [7:0]   fr_snr = '0;
@@ -74,7 +75,8 @@ module tb_frame_out #(
   wire  [8:0]   queue_level;
 
   mtk_frame_out #(
-      .NUM_CHANNELS(N)
+      .NUM_CHANNELS(N),
+      .HDR_SEL_W   (HDR_SEL_W)
   ) u_dut (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -130,7 +132,7 @@ module tb_frame_out #(
     logic [7:0]  data;
     logic [5:0]  index;
     logic [31:0] timestamp;
-    logic [1:0]  rate;
+    logic [HDR_SEL_W-1:0] rate;
     logic [7:0]  rssi;
     logic [15:0] freq;
     logic [7:0]  snr;
@@ -178,7 +180,7 @@ module tb_frame_out #(
     word0[16]    = last.flags[0];
     word0[17]    = start.flags[1];
     word0[18]    = last.flags[2];
-    word0[21:20] = start.rate;
+    word0[20+:HDR_SEL_W] = start.rate;
     word1[15:0]  = start.freq;
     word1[23:16] = start.rssi;
     word1[31:24] = last.snr;
@@ -390,7 +392,7 @@ module tb_frame_out #(
     fr_byte      <= data;
     fr_index     <= index;
     fr_timestamp <= $urandom;
-    fr_rate      <= $urandom_range(2);
+    fr_rate      <= (HDR_SEL_W == 2) ? $urandom_range(2) : $urandom;
     fr_rssi      <= $urandom;
     fr_freq      <= $urandom;
     fr_snr       <= $urandom;
@@ -632,7 +634,7 @@ module tb_frame_out #(
       fr_channel   <= c[6:0];
       fr_op        <= OP_START;
       fr_timestamp <= $urandom;
-      fr_rate      <= $urandom_range(2);
+      fr_rate      <= (HDR_SEL_W == 2) ? $urandom_range(2) : $urandom;
       fr_rssi      <= $urandom;
       fr_freq      <= $urandom;
       fr_flags     <= $urandom;
@@ -732,4 +734,11 @@ endmodule
 
 module tb_frame_out_full;
   tb_frame_out #(.NUM_CHANNELS(128)) u_tb ();
+endmodule
+
+module tb_frame_out_code;
+  tb_frame_out #(
+      .NUM_CHANNELS(8),
+      .HDR_SEL_W   (4)
+  ) u_tb ();
 endmodule
