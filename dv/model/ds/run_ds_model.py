@@ -1,0 +1,355 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run_ds_model.py : acquisition figures of the Mintaka-DS model
+# ============================================================================
+
+import argparse
+import os
+
+os.environ.setdefault("OPENBLAS_NUM_THREADS", "1")
+os.environ.setdefault("OMP_NUM_THREADS", "1")
+import sys
+import time
+from multiprocessing import Pool
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+import ds_channel  # noqa: E402
+import ds_search   # noqa: E402
+
+SPS = ds_channel.SAMPLES_PER_SYMBOL
+HYPS = ds_search.PERIOD                  # hypotheses per symbol
+BIN_HZ = 75.0
+RANGE_HZ = 2400.0
+RANGE_PPM = 100.0
+PULL_RANGE_HZ = 75.0                     # carrier error the pull-in estimate resolves
+
+# A detection must leave the pull-in (8 prompts and 2 settling symbols) and
+# the synchronizer's dotting run of 8 symbols inside the 64-symbol preamble.
+DEADLINE = ds_channel.PREAMBLE_SYMBOLS - 18
+
+# Symbols from a false handoff to the return to SEARCH. PULL_IN is abandoned
+# after 4 symbols of low prompt power, plus the symbol in progress and the
+# skipped filter history.
+BLIND = 6
+
+LEAD = (0.0, 200.0)
+EARLIER_GAP = (0.0, 8.0)
+
+
+# ----------------------------------------------------------------------------
+# Trials
+# ----------------------------------------------------------------------------
+def draw_trials(count, ebn0_db, seed, mix=True, lead=LEAD):
+    """Conditions of each burst.
+
+    With mix, every tenth burst sits at a corner (+-2.4 kHz, +-100 ppm, code a
+    quarter chip off the line's grid), every tenth follows a false detection
+    and every tenth follows an earlier burst with the opposite carrier.
+    """
+    rng = np.random.default_rng(seed)
+    words = ds_channel.codes()
+    trials = []
+    for index in range(count):
+        kind = ("corner", "after_false", "after_burst", "plain", "plain", "plain", "plain",
+                "plain", "plain", "plain")[index % 10] if mix else "plain"
+        trial = dict(index=index, kind=kind, ebn0=ebn0_db, seed=int(rng.integers(1 << 31)),
+                     word=words[int(rng.integers(len(words)))],
+                     freq=rng.uniform(-RANGE_HZ, RANGE_HZ), ppm=rng.uniform(-RANGE_PPM, RANGE_PPM),
+                     lead=rng.uniform(*lead), phase=rng.uniform(0, 2 * np.pi))
+        if kind == "corner":
+            trial["freq"] = RANGE_HZ * rng.choice([-1.0, 1.0])
+            trial["ppm"] = RANGE_PPM * rng.choice([-1.0, 1.0])
+            trial["quarter"] = True
+        if kind == "after_false":
+            trial["forced"] = rng.uniform(-BLIND, 0.0)
+        if kind == "after_burst":
+            trial["lead"] = rng.uniform(0.0, 20.0)
+            trial["gap"] = rng.uniform(*EARLIER_GAP)
+            trial["earlier_freq"] = -trial["freq"]
+        trials.append(trial)
+    return trials
+
+
+def earlier_symbols():
+    """Symbols of an earlier frame with an empty payload."""
+    return len(ds_channel.frame_bits(b""))
+
+
+def synthesize(trial, symbols):
+    """Input of one trial and its target burst; symbols bounds what is sent."""
+    rng = np.random.default_rng(trial["seed"])
+    span = ds_channel.channel.PULSE_SPAN * ds_channel.SAMPLES_PER_CHIP
+    bursts = []
+    start = trial["lead"] * SPS + span
+    if trial.get("quarter"):
+        tc = ds_channel.SAMPLES_PER_CHIP / (1 + trial["ppm"] * 1e-6)
+        # aligned beat 16 + start + (64 s + 63) Tc odd at symbol 10, so the
+        # aligned line sample falls half way between two
+        aligned = start + ds_channel.FILTER_DELAY + (64 * 10 + 63) * tc
+        start += 2.0 * np.floor(aligned / 2.0) + 1.0 - aligned
+    if trial["kind"] == "after_burst":
+        earlier = ds_channel.make_burst(rng, trial["word"], trial["ebn0"], trial["earlier_freq"],
+                                        trial["ppm"], start, payload=b"")
+        bursts.append(earlier)
+        trial["earlier_end"] = earlier.centre(len(earlier.symbols) - 1) + ds_channel.FILTER_DELAY
+        start = earlier.centre(len(earlier.symbols)) + trial["gap"] * SPS
+    target = ds_channel.make_burst(rng, trial["word"], trial["ebn0"], trial["freq"], trial["ppm"],
+                                   start, phase=trial["phase"], symbols=symbols)
+    bursts.append(target)
+    trial["start"] = target.start
+    length = int(target.start + (symbols + 2) * SPS)
+    x, _ = ds_channel.synthesize(length, bursts, rng)
+    return x, target
+
+
+# ----------------------------------------------------------------------------
+# Search with the channel's control
+# ----------------------------------------------------------------------------
+class Control:
+    """Handoffs judged against the truth, false ones blind the channel."""
+
+    def __init__(self, trials, targets, blind=BLIND):
+        count = len(trials)
+        self.trials = trials
+        self.targets = targets
+        self.blind = blind * HYPS
+        self.reacq_at = np.full(count, -1)
+        self.forced_at = np.full(count, -1)
+        self.events = [[] for _ in range(count)]
+        self.success = [None] * count
+        self.blinded = np.zeros(count)
+        for row, trial in enumerate(trials):
+            if targets[row] is None:
+                continue
+            if "forced" in trial:
+                self.forced_at[row] = int((trial["start"] + trial["forced"] * SPS) / 2)
+            if "earlier_end" in trial:
+                self.forced_at[row] = ds_search.WINDOW
+                self.reacq_at[row] = int(trial["earlier_end"] / 2) + HYPS
+
+    def judge(self, row, detection):
+        target = self.targets[row]
+        t = detection["t"]
+        if target is None or 2 * t - ds_channel.FILTER_DELAY < target.start:
+            return "noise", None
+        truth = target.code_phase(2 * t)
+        phase_error = np.mod(detection["phase"] - truth + 64, 128) - 64
+        freq_error = detection["bin"] * BIN_HZ - target.freq_hz
+        symbol = (2 * t - ds_channel.FILTER_DELAY - target.start) / SPS
+        info = dict(phase_error=phase_error, freq_error=freq_error, symbol=symbol, t=t,
+                    looks=detection["looks"], bin=detection["bin"], phase=detection["phase"])
+        good = abs(phase_error) <= 1.0 and abs(freq_error) <= PULL_RANGE_HZ
+        return ("hit" if good else "wrong"), info
+
+    def __call__(self, search, t, detected):
+        for row in np.flatnonzero(detected):
+            kind, info = self.judge(row, search.detections[row][-1])
+            self.events[row].append((t, kind, info))
+            if kind == "hit":
+                self.success[row] = info
+            else:
+                self.reacq_at[row] = t + self.blind
+                self.blinded[row] += self.blind
+        forced = self.forced_at == t
+        if forced.any():
+            search.searching[forced] = False
+            early = forced & (self.reacq_at < t)
+            self.reacq_at[early] = t + self.blind
+        return self.reacq_at == t + 1
+
+
+def run_batch(job):
+    """Search one batch of trials; returns per-trial summaries per variant.
+
+    A variant is (exact, constants). Variants of the same quantizer and power
+    shifts share their powers.
+    """
+    trials, variants, symbols, noise_symbols = job
+    block = int(16 * SPS)
+    if noise_symbols:
+        rng = np.random.default_rng(trials[0]["seed"])
+        targets = [None] * len(trials)
+        width = int(noise_symbols * SPS)
+        stop = width // 2
+
+        def source(begin, end):
+            return np.stack([ds_channel.synthesize(end - begin, [], rng)[0] for _ in trials])
+    else:
+        pairs = [synthesize(trial, symbols) for trial in trials]
+        width = max(len(p[0]) for p in pairs)
+        x = np.stack([np.pad(p[0], (0, width - len(p[0]))) for p in pairs])
+        targets = [p[1] for p in pairs]
+        stop = min(width // 2, int(max(t["start"] for t in trials) / 2) + (DEADLINE + 1) * HYPS)
+
+        def source(begin, end):
+            return x[:, begin:end]
+    words = [t["word"] for t in trials]
+    searches = [ds_search.Search(len(trials), words, constants, exact=exact)
+                for exact, constants in variants]
+    controls = [Control(trials, targets) for _ in variants]
+    groups = {}
+    for number, search in enumerate(searches):
+        key = (search.exact, search.k["q_shift"], search.k["power_shift"])
+        groups.setdefault(key, []).append(number)
+    runners = [ds_search.Runner([searches[n] for n in numbers], [controls[n] for n in numbers])
+               for numbers in groups.values()]
+    for begin in range(0, min(width, 2 * stop + 2), block):
+        x_block = source(begin, min(begin + block, width))
+        for runner in runners:
+            runner.feed(x_block, stop)
+    results = []
+    for search, control in zip(searches, controls):
+        results.append([dict(kind=trial["kind"], events=control.events[row],
+                             success=control.success[row], start=trial.get("start"),
+                             handoffs=search.detections[row],
+                             searched=(stop - ds_search.WINDOW - control.blinded[row]) / HYPS)
+                        for row, trial in enumerate(trials)])
+    return results
+
+
+def run_point(trials, variants=((True, None),), batch=100, workers=4, symbols=None,
+              noise_symbols=0):
+    """Results of every variant, one list of per-trial summaries each."""
+    symbols = symbols or DEADLINE + 4
+    order = sorted(trials, key=lambda t: t["lead"])
+    jobs = [(order[k:k + batch], variants, symbols, noise_symbols)
+            for k in range(0, len(order), batch)]
+    with Pool(workers) as pool:
+        parts = pool.map(run_batch, jobs)
+    return [[r for part in parts for r in part[number]] for number in range(len(variants))]
+
+
+# ----------------------------------------------------------------------------
+# Losses of the search
+# ----------------------------------------------------------------------------
+def cell_ratios(trials):
+    """P at the true cell over the noise expectation 4 E, per look.
+
+    Variants: float transform of the unquantized line, float transform of
+    the quantized line and the integer transform. Looks are taken at the
+    aligned hypothesis nearest the truth and the bin nearest the carrier,
+    symbols 8 to 39 of the preamble.
+    """
+    pairs = [synthesize(trial, DEADLINE) for trial in trials]
+    width = max(len(p[0]) for p in pairs)
+    x = np.stack([np.pad(p[0], (0, width - len(p[0]))) for p in pairs])
+    m = ds_search.front_end(x)
+    search = ds_search.Search(len(trials), [t["word"] for t in trials])
+    shift = search.k["q_shift"]
+    windows, cells = [], []
+    for row, (_, burst) in enumerate(pairs):
+        tc = burst.chip_period()
+        for symbol in range(8, 40):
+            t = int(np.round((burst.start + ds_channel.FILTER_DELAY + (64 * symbol + 63) * tc) / 2))
+            windows.append(m[row, 2 * (t - ds_search.WINDOW + 1):2 * t + 1:4] * search.code[row])
+            cells.append(int(np.round(burst.freq_hz / BIN_HZ)) + ds_search.BIN_MAX)
+    windows = np.array(windows)
+    cells = np.array(cells)
+    rows = np.arange(len(cells))
+    out = []
+    for d in (windows / (1 << shift), ds_search.quantize(windows, shift)):
+        power, energy = ds_search.powers_float(d)
+        out.append(power[rows, cells] / (4.0 * energy))
+    d = ds_search.quantize(windows, shift)
+    power, energy = ds_search.powers_int(np.ascontiguousarray(d.real.T).astype(np.int32),
+                                         np.ascontiguousarray(d.imag.T).astype(np.int32),
+                                         search.k["power_shift"])
+    out.append(power[cells, rows] * float(1 << search.k["power_shift"]) / (4.0 * energy))
+    return np.array(out)
+
+
+def loss_db(a, b):
+    return 10.0 * np.log10((np.mean(a) - 1.0) / (np.mean(b) - 1.0))
+
+
+def pulse_losses():
+    """Scalloping and half-chip grid losses of a look, dB (worst, mean)."""
+    n = np.arange(ds_search.CHIPS)
+    offsets = np.linspace(-0.5, 0.5, 201)
+    scallop = np.array([abs(np.exp(2j * np.pi * f * n / 128).sum()) ** 2 for f in offsets])
+    scallop_db = 10 * np.log10(scallop / ds_search.CHIPS ** 2)
+    fine = 64
+    t = np.arange(-12 * fine, 12 * fine + 1) / fine
+    pulse = ds_channel.channel.rrc(t)
+    combined = np.convolve(pulse, pulse) / np.sum(pulse ** 2)
+    centre = len(combined) // 2
+    quarter = np.arange(-fine // 4, fine // 4 + 1)
+    grid_db = 20 * np.log10(np.abs(combined[centre + quarter]))
+    return (-scallop_db.min(), -scallop_db.mean()), (-grid_db.min(), -grid_db.mean())
+
+
+# ----------------------------------------------------------------------------
+# Figures
+# ----------------------------------------------------------------------------
+def detection_figures(results, deadline=DEADLINE):
+    """Detection rate and the split of the misses."""
+    total = len(results)
+    hits = [r for r in results if r["success"] is not None and r["success"]["symbol"] <= deadline]
+    missed = [r for r in results if r not in hits]
+    blind = [r for r in missed if r["kind"] == "after_false"
+             or any(2 * t >= r["start"] - BLIND * SPS for t, kind, _ in r["events"] if kind != "hit")]
+    symbols = np.array([r["success"]["symbol"] for r in hits])
+    phase = np.array([abs(r["success"]["phase_error"]) for r in hits])
+    freq = np.array([abs(r["success"]["freq_error"]) for r in hits])
+    return dict(total=total, hits=len(hits), missed=len(missed), blind=len(blind),
+                late=len(missed) - len(blind), symbols=symbols, phase=phase, freq=freq,
+                wrong=sum(1 for r in results for _, kind, _ in r["events"] if kind == "wrong"))
+
+
+def percentile(values, q):
+    return float(np.percentile(values, q)) if len(values) else float("nan")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--quick", action="store_true", help="smoke run of about 2 minutes")
+    parser.add_argument("--workers", type=int, default=4)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+    began = time.time()
+    bursts = 200 if args.quick else 1000
+    noise_channels, noise_symbols = (100, 500) if args.quick else (400, 1250)
+
+    print("Mintaka-DS code search, constants of the shared header")
+    print("  %s" % ds_search.read_defs())
+
+    trials = draw_trials(bursts, 10.0, args.seed)
+    exact, floating = run_point(trials, ((True, None), (False, None)), workers=args.workers)
+    for name, results in (("integer", exact), ("float", floating)):
+        f = detection_figures(results)
+        print("Detection at 10 dB Eb/N0, %s search, %d bursts, deadline %d symbols"
+              % (name, f["total"], DEADLINE))
+        print("  detected      %6.2f %%  (%d)" % (100.0 * f["hits"] / f["total"], f["hits"]))
+        print("  missed late   %6d" % f["late"])
+        print("  missed blind  %6d" % f["blind"])
+        print("  wrong cells   %6d" % f["wrong"])
+        print("  detection symbol  median %.1f  99th %.1f  max %.1f"
+              % (percentile(f["symbols"], 50), percentile(f["symbols"], 99),
+                 np.max(f["symbols"]) if len(f["symbols"]) else np.nan))
+        print("  handoff |code error| 99th %.2f half chips, |carrier error| 99th %.1f Hz"
+              % (percentile(f["phase"], 99), percentile(f["freq"], 99)))
+
+    noise = [dict(index=k, kind="noise", ebn0=None, seed=args.seed * 7919 + k,
+                  word=ds_channel.codes()[k % 16], lead=0.0) for k in range(noise_channels)]
+    results = run_point(noise, workers=args.workers, batch=100, noise_symbols=noise_symbols)[0]
+    count = sum(len(r["handoffs"]) for r in results)
+    searched = sum(r["searched"] for r in results)
+    print("False detections on noise: %d in %.0f searched symbols, %.2e per symbol"
+          % (count, searched, count / searched))
+
+    for esn0 in (20.0, 30.0, 40.0):
+        trials = draw_trials(100 if args.quick else 300, esn0, args.seed + int(esn0),
+                             mix=False, lead=(0.0, 10.0))
+        results = run_point(trials, workers=args.workers)[0]
+        handed = [r["handoffs"][0] for r in results if r["handoffs"]]
+        f = detection_figures(results)
+        print("Strong bursts at %.0f dB Es/N0: %d of %d handed off at the true cell, %d wrong"
+              % (esn0, f["hits"], f["total"], f["wrong"]))
+    print("Run time %.0f s" % (time.time() - began))
+
+
+if __name__ == "__main__":
+    main()
