@@ -324,6 +324,21 @@ def scenario(name, rng, cfg, codes):
         truth.clear()
         resets = 3
         idle = 0.05
+    elif name == "events":
+        # strong bursts under high thresholds fail their tests, and clears and
+        # reacquires land on both halves
+        for channel in range(4):
+            bursts = [Burst(sym // 2 + 2 * channel, codes[code_of(channel)], 30,
+                            500.0 * channel - 700.0, [16.0, 22.0, 14.0, 14.0][channel])]
+            plan = add_burst_plan(channel, 24 * sym, bursts, thresh=[255, 255, 200, 120][channel])
+            for beat in range(2 * sym, 24 * sym if channel >= 2 else 0):
+                draw = rng.random()
+                if draw < 0.002:
+                    plan.event(beat, clr=1)
+                elif draw < 0.006:
+                    plan.event(beat, reacq=1)
+        truth.clear()
+        idle = 0.05
     elif name == "codes":
         num_channels = 8
         for channel in range(8):
