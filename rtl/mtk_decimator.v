@@ -196,19 +196,17 @@ module mtk_decimator #(
   // ==========================================================================
   // Gain trim 1 / (4 D^2), rounding and saturation
   // ==========================================================================
-  reg [SHIFT_W-1:0] shift;
+  reg [SHIFT_W-1:0] rate_shift;
 
   always @(*) begin
-    if (USE_CIC == 0) begin
-      shift = SHIFT_D1;
-    end else begin
-      case (tag_reg[`MTK_TAG_RATE])
-        `MTK_RATE_9K6: shift = SHIFT_D1;
-        `MTK_RATE_4K8: shift = SHIFT_D2;
-        default:       shift = SHIFT_D4;
-      endcase
-    end
+    case (tag_reg[`MTK_TAG_RATE])
+      `MTK_RATE_9K6: rate_shift = SHIFT_D1;
+      `MTK_RATE_4K8: rate_shift = SHIFT_D2;
+      default:       rate_shift = SHIFT_D4;
+    endcase
   end
+
+  wire [SHIFT_W-1:0] shift = (USE_CIC != 0) ? rate_shift : SHIFT_D1;
 
   wire signed [ROUND_W-1:0] half = $signed({{(ROUND_W - 1) {1'b0}}, 1'b1} << (shift - 1'b1));
   wire signed [ROUND_W-1:0] i_scaled = ($signed({i_cic_reg[CIC_W-1], i_cic_reg}) + half) >>> shift;
