@@ -154,8 +154,13 @@ assertion checks this at the banks; the context engine's reference test
 checks that every enable is followed by an init clear.
 
 Arrays over 4,096 bits map to the SRAM macros of IHP SG13G2 through
-``mtk_sram_1p`` and ``mtk_sram_2p``. Smaller arrays are flip-flops. The
-banks are listed below.
+``mtk_sram_1p`` and ``mtk_sram_2p``. Smaller arrays are flip-flops. A bank
+can lower this limit through the ``FLOP_LIMIT`` parameter of
+``mtk_ctx_bank`` and ``mtk_sram_1p``. The burst bank sets it to 1,024 bits,
+because its 26-bit row would otherwise be 3,328 flip-flops with a 128-way
+read multiplexer at 128 channels. It is then placed in one 256 x 32 macro
+from 40 channels up. Every other bank keeps the default. The banks are
+listed below.
 
 ==========  ============================  ================================
 Bank        Owner                         Contents
@@ -177,7 +182,7 @@ timing      ``mtk_fll_timing``            Timing phase and integrator,
 fll         ``mtk_fll_timing``            FLL error history (section 7)
 pll         ``mtk_dd_pll``                Phase, frequency integrator,
                                           magnitude average, lock, EVM,
-                                          slip tracker
+                                          slip reference, turn averages
 sync        ``mtk_frame_sync``            State, bit history, counters,
                                           length, CRC, partial byte,
                                           estimate flag of the search
@@ -198,11 +203,11 @@ decim                       129           SRAM macros
 line                        640           Five 256 x 64 macros (two rows)
 timing                      206           SRAM macros
 fll history                 74            Two-port SRAM macros
-burst                       26            Flip-flops (3,328 bits)
-freq_est                    227           SRAM macros
-pll                         181           SRAM macros
+burst                       26            SRAM macro
+freq_est                    228           SRAM macros
+pll                         213           SRAM macros
 sync                        96            SRAM macros
-Total of the context        1,735
+Total of the context        1,768
 registers (``mtk_regs``)    111           Four 256 x 32 two-port macros
 ==========================  ============  ==================================
 

@@ -529,7 +529,19 @@ otherwise leaves the sums and the count running. A REACQ from a search
 timeout on the noise ahead of a burst thus does not restart sums that are
 already taking in its preamble. A clear or a REACQ that reaches a sample in
 SOLVE therefore restarts the channel in WAIT with that sample, and no
-estimate and no timing phase leave for the held sums. A sample with TRACK
+estimate and no timing phase leave for the held sums.
+
+Unlike a clear, a REACQ leaves the line row as it is, so the lag terms of
+the first samples after it still take samples from before it, such as the
+tail of an aborted burst at another carrier offset. After a REACQ that
+restarts the channel, each term is therefore taken as zero for as long as
+it reaches a line sample from before the REACQ, which is what the zero line
+gives after a clear. With c the count before the sample's update (0 for the
+sample that carries the REACQ), the terms of C1, C4 and C16 are zero while c
+is below 1, 4 and 16 at 4.8 and 2.4 kbaud. At 9.6 kbaud the band limit
+reaches 8 samples further back, so they are zero while c is below 9, 12 and
+24, and the terms of P and T while c is below 8. The row keeps this as a
+guard bit, set by a REACQ that restarts the channel and cleared by a clear. A sample with TRACK
 set in its tag moves the channel to IDLE. The clear and the REACQ of a
 sample act before its TRACK.
 
@@ -609,9 +621,9 @@ CORDIC angles              20     pi 2^-19 units, wraps
 Offset u                   23     2^-20 Rs units
 Estimate E                 21     1/16 frequency-word LSB
 Timing phase theta0        24     2^-24 symbol
-Row of the freq bank       227    C1, C4, C16, T (192), P (23), count (5),
+Row of the freq bank       228    C1, C4, C16, T (192), P (23), count (5),
                                   state (2), SOLVE and SETTLE step or
-                                  h (5)
+                                  h (5), guard (1)
 =========================  =====  ============================================
 
 The row is 189 bits shorter than that of the windowed estimator it replaces,
@@ -1006,6 +1018,8 @@ LOCK         1 bit                            Lock state
 V            LSB^2, 8 fraction bits           EVM average
 n            0 to 511, saturating             Symbols since the last restart
 r            2^-16 turn, wraps                Slip reference
+P, Q         8 LSB, 2 fraction bits, signed,  Turn average of the folded
+             16 bits each                     square (section 7.2)
 ===========  ===============================  ================================
 
 Each symbol is processed in the steps below. Shifts of signed values round
@@ -1125,21 +1139,67 @@ noise near 20 dB.
 7.2 Cycle slips
 ---------------
 
-A slip is declared only in tracking mode. The reference r follows the phase
-that the integrator predicts and leaks towards the loop phase with a time
-constant of ``SLIP_WINDOW`` symbols:
+A cycle slip is a move of the phase error from one stable point of the
+decision-directed loop to the next, half a turn away, after which every
+decision is inverted. It happens when the carrier frequency changes inside a
+frame by more than the tracking loop follows, and it is flagged on ``m_slip``
+by either of two tests, only in tracking mode.
+
+The first test watches the averaged square of the symbol, which is free of
+the data and turns with twice the phase error. With u = abs(Re y) - abs(Im y)
+and v = min(abs(Re y), abs(Im y)), negated when exactly one of Re y and Im y
+is negative, the vector (u, v) lies in the quadrant of y^2. Every symbol
+except the first after a restart updates
+
+    P <- P + floor((4 floor(u / 8) - P) / 4),
+    Q <- Q + floor((4 floor(v / 8) - Q) / 4),
+
+with P and Q in units of 2 LSB (8 LSB and 2 fraction bits). A slip is
+flagged when P is negative before and after the update and Q changes sign,
+where zero counts as positive. The average (P, Q) has then crossed the
+negative real axis, so the averaged phase error has passed a quarter turn.
+The weight of 1/4 (``SLIP_TURN``) makes the flag follow the true slip by 1
+to 3 symbols at a step of 0.03 of the symbol rate (section 10.6), well ahead
+of the 16 symbols without lock of the timeout.
+
+The second test flags a jump of the loop phase. The reference r follows the
+phase that the integrator predicts and leaks towards the loop phase with a
+time constant of ``SLIP_WINDOW`` symbols:
 
     r_p = r + floor(F / 256),   o = floor(phi x 2^16) - r_p  (signed, 16 bits).
 
-``m_slip`` is high for the symbol when abs(o) > 2^14, a quarter turn. After a
-slip, and at every symbol outside tracking mode, r is set to
-floor(phi x 2^16). Otherwise r <- r_p + floor(o / 32). The synchronizer
-aborts the frame on a slip and reacquires.
+It flags a slip when abs(o) > 2^14, a quarter turn. After a slip of either
+kind, and at every symbol outside tracking mode, r is set to
+floor(phi x 2^16). Otherwise r <- r_p + floor(o / 32). This test was the only
+one of the earlier design. A real slip moves the loop phase more slowly than
+the carrier, so the test rarely sees one, and it catches a sudden jump of
+the loop phase instead.
 
-Note that a step of exactly 180 degrees in the received phase leaves every
-BPSK decision inverted but the phase error unchanged, so it cannot be seen by
-the loop. A slip is recognised when the loop phase itself travels by more
-than a quarter turn, faster than the integrator explains.
+The synchronizer aborts the frame on a slip and reacquires. The detection
+covers the disturbances listed below, measured in the model at 10 dB Eb/N0
+(section 10.6).
+
+==================================  ==========================================
+Disturbance inside the frame        Outcome
+==================================  ==========================================
+Frequency step up to 0.015 Rs       Followed without a slip. The phase error
+                                    stays near 45 degrees long enough for a
+                                    TIMEOUT in most frames
+Frequency step of 0.02 Rs           A slip in about one frame in five, flagged
+                                    ahead of the timeout in about half of them
+Frequency step of 0.03 Rs or more   Slips in every frame, flagged within 4
+                                    symbols of the first slip at 0.03 Rs and
+                                    within 23 symbols at 0.05 and 0.08 Rs
+Two turns over 48 symbols           Slips in every frame, flagged within 14
+                                    symbols
+Noise alone, 4 to 6 dB Eb/N0        See section 10.6
+==================================  ==========================================
+
+Note that a phase step is not a slip. The decisions cannot tell a step
+between a quarter and a half turn from a smaller step the other way with
+inverted data, so the loop settles on the nearer stable point and the rest
+of the frame is inverted without a slip being seen. A step of exactly half a
+turn leaves the phase error unchanged and is not seen at all.
 
 8 Frame synchronizer
 ====================
@@ -1368,6 +1428,7 @@ Parameter           Value            Meaning
 ``LOCK_OFF``        0.25             Unlock threshold, M over A
 ``SLIP_WINDOW``     32               Time constant of the slip reference,
                                      symbols
+``SLIP_TURN``       1/4              Weight of the turn averages P and Q
 ==================  ===============  =========================================
 
 9.1 Context per channel
@@ -1383,10 +1444,11 @@ Bank                        Before    After     Change
 agc                         62        61        Squelch state moves out
 burst (new)                 n/a       26        In-band average B, squelch
 freq_est                    416       227       Leaky sums, no sample history
-pll                         160       181       Magnitude average N, count
+pll                         160       213       Magnitude average N, count,
+                                                  turn averages P and Q
 sync                        95        96        Search saw SETTLE
 timing                      205       206       CLIP OR since the last output
-Total of all banks          1,904     1,762
+Total of all banks          1,904     1,794
 ==========================  ========  ========  ===============================
 
 The side band gains the bit SETTLE (27 bits), and between the AGC and the
@@ -1576,3 +1638,74 @@ Configuration           Bursts  Delivered (%)  Lost estimates
 As designed             500     100.0          0
 REACQ on every timeout  500     100.0          15
 ======================  ======  =============  ==============
+
+10.6 Cycle slips
+----------------
+
+The model was run with the aborts of the frame synchronizer turned off, so
+that every frame runs to its end, and the true phase error of every symbol
+after sync found was taken from the symbol sent. The error is averaged over
+8 symbols, and a true slip is counted where the average enters another half
+turn by more than 0.7 of a half turn. A frame then ends at its first slip
+flag (SLIP) or after 16 symbols without lock (TIMEOUT), whichever comes
+first, and a flag more than 8 symbols before the first true slip is a false
+SLIP. Steps and the ramp start in the middle of a 32-byte payload at 10 dB
+Eb/N0, half of them up and half down, with the carrier and clock offsets of
+section 10.1. Delay is the median and the largest number of symbols from the
+first true slip to the flag. The figures were measured by
+``python3 dv/model/slip_model.py --frames 100``.
+
+The outcome of the frames with a disturbance is listed below, 100 frames per
+row.
+
+=================  ====  =======  ====  =======  ======  ==========  =============
+Disturbance        Rate  Slipped  SLIP  TIMEOUT  Delay   False SLIP  Clean TIMEOUT
+=================  ====  =======  ====  =======  ======  ==========  =============
+Step 0.01 Rs       9.6   0        0     0        -       0           0
+Step 0.01 Rs       4.8   0        0     0        -       0           0
+Step 0.01 Rs       2.4   0        0     0        -       0           0
+Step 0.015 Rs      9.6   0        0     0        -       0           81
+Step 0.015 Rs      4.8   0        0     0        -       0           92
+Step 0.015 Rs      2.4   0        0     0        -       0           93
+Step 0.02 Rs       9.6   18       6     12       2 / 3   1           81
+Step 0.02 Rs       4.8   22       15    7        2 / 3   2           76
+Step 0.02 Rs       2.4   17       13    4        2 / 3   0           83
+Step 0.03 Rs       9.6   100      100   0        2 / 3   0           0
+Step 0.03 Rs       4.8   100      100   0        2 / 4   0           0
+Step 0.03 Rs       2.4   100      100   0        2 / 3   0           0
+Step 0.05 Rs       9.6   100      100   0        1 / 23  0           0
+Step 0.05 Rs       4.8   100      100   0        1 / 23  0           0
+Step 0.05 Rs       2.4   100      100   0        1 / 13  0           0
+Step 0.08 Rs       9.6   100      100   0        6 / 20  0           0
+Step 0.08 Rs       4.8   100      100   0        7 / 22  0           0
+Step 0.08 Rs       2.4   100      100   0        6 / 20  0           0
+Two turns in 48    9.6   100      100   0        2 / 14  0           0
+Two turns in 48    4.8   100      100   0        2 / 3   0           0
+Two turns in 48    2.4   100      100   0        2 / 3   0           0
+=================  ====  =======  ====  =======  ======  ==========  =============
+
+Every frame with a step of 0.03 Rs or more, or with the ramp, slipped and
+was aborted as SLIP before the lock timeout. A step of 0.015 Rs does not
+slip, but the phase error stays near 45 degrees for tens of symbols while
+the integrator and the FLL catch up, so the lock is lost and 81 to 93 % of
+these frames, which would decode, end in TIMEOUT. At 0.02 Rs the slower
+slips come after the lock timeout in 4 to 12 of 17 to 22 frames, and 0 to
+2 of the frames without a true slip were flagged.
+
+Without a disturbance, with 64-byte payloads and 150 bursts per row
+(``python3 dv/model/slip_model.py --noise-frames 150 --only Noise``), the
+frames acquired and their outcomes are listed below.
+
+==========  ====  ======  =======  ==========  =============
+Eb/N0 (dB)  Rate  Frames  Slipped  False SLIP  Clean TIMEOUT
+==========  ====  ======  =======  ==========  =============
+4           9.6   60      0        3           3
+4           4.8   59      2        3           6
+4           2.4   52      1        0           1
+5           9.6   96      0        0           0
+==========  ====  ======  =======  ==========  =============
+
+At 4 dB the turn test raises a false SLIP on 3 of about 60 frames at 9.6 and
+4.8 kbaud, so the target of a rare false detection is not met there. The
+three slipped frames at 4 dB lost the loop altogether and ended in TIMEOUT.
+The false rate at 10 dB was not measured.

@@ -228,7 +228,11 @@ after the channel is enabled. A clear (section 9) does not restart the
 count. Only beats that enter the input FIFO are counted. A beat that is
 dropped for overrun or discarded (section 4.2) is not, so after an input
 overrun the count of the channel trails the beats transferred for it by the
-beats dropped. TIMESTAMP is the count of the last beat of the 4-sps sample
+beats dropped. Dropped beats are not counted because the count also times
+the channel's internal events, which take effect 8 beats after the symbol
+that raises them and are compared with the count modulo 16. The count must
+therefore advance by exactly one per beat that the receiver processes, and
+a jump by the beats dropped could delay such an event. TIMESTAMP is the count of the last beat of the 4-sps sample
 at which the receiver decides the last symbol of the sync word (sync found).
 That beat follows the beat that carries the centre of that symbol by the
 receiver's delay of 4.5 symbols (matched filter and interpolator), within
@@ -626,17 +630,37 @@ ENABLE or RATE is pending. Lock is not needed, so a frame can start before
 
 A frame in progress is aborted when lock or squelch is lost for 16
 consecutive symbols (TIMEOUT) or at a cycle slip (SLIP). When both come at
-one symbol, the abort is counted as a slip. From 8 beats after sync found,
-the receiver predicts the carrier phase of every symbol from the phase and
-frequency that it tracks, and pulls the prediction towards the tracked
-phase with a time constant of 32 symbols. A cycle slip is a symbol at which
-the tracked phase lies more than a quarter turn (90 degrees) from the
-prediction. At the input it is a change of the carrier frequency of the
-burst inside the frame that the receiver follows in phase before it follows
-it in frequency. The decisions do not see a turn of 180 degrees, so the
-receiver follows a carrier phase step by a quarter turn at most, and a step
-is not a slip. A step of exactly 180 degrees is not seen at all. It inverts
-the rest of the frame, which then ends with a bad CRC.
+one symbol, the abort is counted as a slip. A cycle slip is a move of the
+receiver's carrier phase by half a turn against the carrier, after which
+the decisions are inverted. It is caused by a change of the carrier
+frequency inside the frame that the receiver does not follow. From 8 beats
+after sync found, the receiver flags a slip at a symbol at which its
+averaged phase error passes a quarter turn (90 degrees), or at which its
+tracked phase lies more than a quarter turn from the phase that it predicts
+from its frequency. The outcomes of disturbances inside a frame, as
+measured on the reference model at 10 dB Eb/N0, are listed below (Rs is the
+symbol rate).
+
+===================================  =========================================
+Disturbance                          Outcome
+===================================  =========================================
+Frequency step of 0.03 Rs or more,   SLIP, within 4 symbols of the slip at
+held to the end of the frame         0.03 Rs and within 23 symbols at 0.05
+                                     and 0.08 Rs
+Frequency pulse of two turns over    SLIP
+48 symbols (400 Hz at 9.6 kbaud)
+Frequency step of 0.02 Rs            Slips in about one frame in five, then
+                                     SLIP or TIMEOUT, whichever comes first
+Frequency step of 0.015 Rs or less   No slip. The frame is delivered, or
+                                     aborted as TIMEOUT when the lock is lost
+                                     while the loop catches up
+Carrier phase step                   Never a slip. A step of up to a quarter
+                                     turn is followed. A larger step is taken
+                                     as a smaller step the other way with the
+                                     rest of the frame inverted, and a step
+                                     of exactly 180 degrees is not seen. The
+                                     frame ends with a bad CRC
+===================================  =========================================
 
 10 Concurrent requests
 ======================

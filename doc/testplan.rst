@@ -185,7 +185,7 @@ cnt_page_overrun       Page overrun in ``OVR_CNT``, the overrun   6.2, 7,
                        both pages taken
 cnt_abort_slip         ``ABT_CNT.SLIP`` over the ``slip_ramp``    8.3, 9.3
                        folder, the second frame of every channel
-                       aborted
+                       aborted as a slip
 cnt_input_overrun      Input overruns of one channel and of       4.2, 8.3,
                        every channel in turn against a full       8.5
                        FIFO, saturation, clears under traffic,
@@ -269,8 +269,17 @@ squelch_0 to 2        Squelch open on bursts at 10 dB Eb/N0, closed on noise
 slip_180              Carrier phase step of 180 degrees in the payload,
                       frame delivered with ``CRC_ERR``, next frame acquired
 slip_ramp             Carrier phase turned by two cycles over 48 symbols in
-                      the payload, a cycle slip, frame aborted, next frame
-                      acquired
+                      the payload, a cycle slip, frame aborted and counted
+                      in ``ABT_CNT.SLIP``, next frame acquired
+slip_freq_step        Carrier frequency steps of +0.03 and -0.05 of the
+                      symbol rate from the middle of the payload, two
+                      channels at each rate, 10 dB Eb/N0. The frame is
+                      aborted and counted in ``ABT_CNT.SLIP``, the frame
+                      interrupt is enabled and the next burst is delivered
+slip_noise_4          Sixteen channels of 64-byte frames at 4 dB Eb/N0. The
+                      model runs on the same input, and the SLIP aborts of
+                      ``ABT_CNT`` are within one of the frames that the
+                      model aborts as a slip
 slip_step             Carrier phase steps of 120 and 135 degrees either way
                       in the payload, four channels at each rate, 15 dB
                       Eb/N0. No slip is counted in ``ABT_CNT.SLIP``, the

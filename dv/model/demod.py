@@ -27,7 +27,7 @@ PARAMS = dict(
     agc_target=256.0, agc_fast=2.0 ** -3, agc_slow=2.0 ** -8, agc_drop_run=8,
     blank_factor=16.0, blank_floor=4.0, blank_hold=2, gain_max=351.0,
     freq_limit=6144.0, sq_level=60, sync_err=1, dot_run=8,
-    search_timeout=128, frame_timeout=16, slip_window=32, lock_alpha=1 / 16,
+    search_timeout=128, frame_timeout=16, slip_window=32, lock_alpha=1 / 16, slip_alpha=1 / 4,
     lock_on=0.5, lock_off=0.25, pll_integ_limit=2.0 * np.pi / 8,
 )
 
@@ -86,11 +86,16 @@ NORMALISED = dict(
 # event_delay: beats from a REACQ's symbol to the sample that carries it
 # timeout_reacq: a search timeout raises REACQ "always", or only after
 # "settle" (a search that saw SETTLE)
+# slip_detector: "phase" (loop phase against the integrator's prediction),
+# "turn" (the averaged squared symbol turns past a half cycle) or "both"
+# frame_aborts: a slip or a lost lock aborts the frame (False lets every
+# frame run to its end, to score slips against the true phase)
 OPTIONS = dict(
     estimator="sliding", freq_preset=None, search_from_dots=True, inband_squelch=True,
     timing_preset=True, pll_normalised=True, sync_on_lock=False, fll_wide_rates=(),
     search_from_estimate=True, fll_acq="track", sliding=None, normalised=None,
     fll_scale=1.0, band_limit=True, event_delay=EVENT_DELAY, timeout_reacq="settle",
+    slip_detector="both", frame_aborts=True,
 )
 
 # the acquisition before the estimator redesign
@@ -239,7 +244,10 @@ class Demodulator:
         self.evm = zeros()
         self.symbols = zeros(int)
         self.slip_ref = zeros()
+        self.in_phase = zeros()
+        self.quadrature = zeros()
         self.locked = zeros(bool)
+        self.trace = None
         self.snr = zeros()
 
         self.sync = [FrameSync(self.p, self.o) for _ in range(count)]
@@ -278,7 +286,7 @@ class Demodulator:
 
     def reset_pll(self, mask):
         for array in (self.pll_phase, self.pll_integ, self.amplitude, self.magnitude, self.metric,
-                      self.evm, self.slip_ref):
+                      self.evm, self.slip_ref, self.in_phase, self.quadrature):
             array[mask] = 0.0
         self.symbols[mask] = 0
         self.locked[mask] = False
@@ -593,6 +601,8 @@ class Demodulator:
 
         # rotation, decision, loop
         track = self.track[index]
+        received = y
+        phase_before = self.pll_phase[index].copy()
         y = y * np.exp(-1j * self.pll_phase[index])
         decision = np.where(y.real > 0, 1.0, -1.0)
         n = self.symbols[index]
@@ -629,6 +639,16 @@ class Demodulator:
         self.amplitude[index] += (np.abs(y.real) - amplitude) * weight
         self.metric[index] += ((np.abs(y.real) - np.abs(y.imag) - self.metric[index])
                                * np.where(start, 0.0, p["lock_alpha"]))
+
+        # (|Re y| - |Im y|, sign(Re y Im y) min(|Re y|, |Im y|)) lies in the
+        # quadrant of y^2, so its average turns with twice the phase error
+        # and is free of the data.
+        quadrature_old = self.quadrature[index].copy()
+        in_phase_old = self.in_phase[index].copy()
+        folded = np.sign(y.real * y.imag) * np.minimum(np.abs(y.real), np.abs(y.imag))
+        weight = np.where(start, 0.0, p["slip_alpha"])
+        self.in_phase[index] += (np.abs(y.real) - np.abs(y.imag) - self.in_phase[index]) * weight
+        self.quadrature[index] += (folded - self.quadrature[index]) * weight
         self.symbols[index] = np.minimum(n + 1, 511)
         was = self.locked[index]
         locked = np.where(was, ~(self.metric[index] < p["lock_off"] * self.amplitude[index]),
@@ -640,9 +660,19 @@ class Demodulator:
         # slip against the phase that the integrator predicts
         predicted = self.slip_ref[index] + self.pll_integ[index]
         offset = np.angle(np.exp(1j * (self.pll_phase[index] - predicted)))
-        slip = track & (np.abs(offset) > np.pi / 2)
+        jumped = track & (np.abs(offset) > np.pi / 2)
+
+        # Slip when the average of the squared symbol, (M, Q), crosses the
+        # negative real axis: the averaged phase error passes a quarter turn.
+        turned = (track & (self.in_phase[index] < 0) & (in_phase_old < 0)
+                  & ((self.quadrature[index] < 0) != (quadrature_old < 0)))
+        detector = self.o["slip_detector"]
+        slip = (jumped if detector != "turn" else False) | (turned if detector != "phase" else False)
         self.slip_ref[index] = np.where(track & ~slip, predicted + offset / p["slip_window"],
                                         self.pll_phase[index])
+        if self.trace is not None:
+            self.trace.append((self.beat - 1, index.copy(), received, phase_before, decision,
+                               jumped, turned, locked.copy(), track.copy()))
 
         # a settling symbol leaves the PLL at its reset values
         self.reset_pll(restart)
@@ -764,9 +794,9 @@ class FrameSync:
     def frame_symbol(self, bit, squelch, locked, slip):
         p = self.p
         self.bad = 0 if squelch and locked else self.bad + 1
-        if slip:
+        if slip and self.o["frame_aborts"]:
             return self.end("slip")
-        if self.bad >= p["frame_timeout"]:
+        if self.bad >= p["frame_timeout"] and self.o["frame_aborts"]:
             return self.end("lost")
         self.bits.append(bit ^ self.inverted)
         if len(self.bits) == 8:

@@ -39,6 +39,7 @@ import airframe
 import channel
 import scenarios_acq
 import scenarios_meta
+import scenarios_reacq
 
 SLOT_CYCLES = 16
 BURST_BEATS = 128
@@ -100,6 +101,7 @@ class Frame:
         self.phase_steps = []           # (symbol, radians, symbols to turn)
         self.writes = []                # (symbol offset, register, data)
         self.clip = None                # expected header CLIP, None if free
+        self.cut = None                 # symbols sent, all when None
 
 
 class Plan:
@@ -386,6 +388,7 @@ for _x in (4, 6, 7, 8, 10):
     SCENARIOS["offset_awgn_ebn0_%d" % _x] = sc_awgn(float(_x), True)
 SCENARIOS.update(scenarios_acq.scenarios(sys.modules[__name__]))
 SCENARIOS.update(scenarios_meta.scenarios(sys.modules[__name__]))
+SCENARIOS.update(scenarios_reacq.scenarios(sys.modules[__name__]))
 
 
 # ----------------------------------------------------------------------------
@@ -404,7 +407,7 @@ def layout(plan, rng):
         period = channel.samples_per_symbol(baud, frame.ppm)
         position += frame.gap * symbol_samples(frame.rate)
         symbols = airframe.frame_symbols(frame.payload, frame.crc_error, frame.length,
-                                         frame.inverted)
+                                         frame.inverted)[:frame.cut]
         start = position + channel.PULSE_SPAN * period
         phase = rng.uniform(0, 2 * np.pi)
         burst = channel.Burst(symbols, baud, start, frame.level, frame.freq, frame.ppm,
@@ -582,6 +585,10 @@ def write_files(out_dir, built):
         lines.append(("reset_before_beat", built["reset_beat"]))
     for name, ch, value in scenario.get("counters", []):
         lines.append(("counter", "%s %d %d" % (name, ch, value)))
+    if isinstance(scenario.get("slips"), dict):
+        lines.append(("slips", ",".join("%d:%d" % item for item in sorted(scenario["slips"].items()))))
+    elif "slips" in scenario:
+        lines.append(("slips", scenario["slips"]))
     for r in records:
         if r["absent"]:
             lines.append(("absent", "%d %d" % (r["ch"], r["start"])))

@@ -26,6 +26,7 @@ ACQ_TARGET = 0.99
 FALSE_START_LIMIT = 1.0
 MAKE_TARGET = "make demod-model"
 SECTION_TITLE = "10 Model results"
+KEPT_TITLE = "10.6 Cycle slips"
 DOC = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "doc",
                    "demodulator.rst")
 WORKERS = 3
@@ -384,9 +385,13 @@ def write_section(report):
     with open(DOC) as handle:
         doc = handle.read()
     match = re.search(r"^%s\n=+\n" % re.escape(SECTION_TITLE), doc, re.M)
+    # The cycle-slip subsection is measured by slip_model.py and is kept
+    kept = re.search(r"^%s\n-+\n.*" % re.escape(KEPT_TITLE), doc, re.M | re.S)
     if match:
         doc = doc[:match.start()]
     doc = doc.rstrip("\n") + "\n\n" + section_text(report)
+    if kept:
+        doc = doc.rstrip("\n") + "\n\n" + kept.group(0)
     with open(DOC, "w") as handle:
         handle.write(doc)
 

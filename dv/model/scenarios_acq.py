@@ -24,6 +24,9 @@ SQUELCH_LEVEL = 40               # CFG.SQ_LEVEL of the squelch scenarios
 SQUELCH_MARGIN_DB = 3.0          # noise below the opening level
 STEP_DEGREES = (120.0, -120.0, 135.0, -135.0)
 STEP_EBN0_DB = 15.0
+FREQ_STEPS = (0.03, -0.05)       # carrier frequency steps that slip, symbol rates
+FREQ_STEP_EBN0_DB = 10.0
+SLIP_NOISE_EBN0_DB = 4.0
 
 
 # ----------------------------------------------------------------------------
@@ -172,7 +175,59 @@ def phase_step(kit, degrees, span, abort):
             plans[ch] = plan
         counters = [("ABT_CNT", ch, 1 if abort else 0) for ch in plans]
         counters += [("CRC_CNT", ch, 0 if abort else 1) for ch in plans]
-        return dict(plans=plans, criterion="deliver", counters=counters)
+        return dict(plans=plans, criterion="deliver", counters=counters,
+                    slips={ch: 1 if abort else 0 for ch in plans})
+    return build
+
+
+def freq_step(kit):
+    """A carrier frequency step from the middle of the payload, held to the
+    end of the burst, on two channels per rate, with a clean burst before
+    and after it on the same channel.
+
+    Steps of 0.03 and 0.05 of the symbol rate slip in every frame of the
+    model (section 10.6 of the demodulator description), so the frame is
+    aborted and counted in ABT_CNT.SLIP, and the next burst is delivered.
+    """
+    def build(rng, args):
+        plans = {}
+        length = 16
+        middle = airframe.SYNC_END_SYMBOL + 1 + 8 + 4 * length
+        span = 8 * (length + 3) + airframe.SYNC_END_SYMBOL + 1 - middle + 2 * channel.PULSE_SPAN
+        for rate in range(3):
+            for index, step in enumerate(FREQ_STEPS):
+                level = -25.0
+                plan = kit.Plan(rate=rate, noise=kit.ebn0_noise(level, rate, FREQ_STEP_EBN0_DB))
+                for order in range(3):
+                    frame = kit.Frame(kit.random_payload(rng, length), rate=rate,
+                                      gap=(20, 20, 160)[order], level=level, absent=order == 1)
+                    if order == 1:
+                        frame.phase_steps.append((middle, 2 * np.pi * step * span, span))
+                    plan.frames.append(frame)
+                plans[len(FREQ_STEPS) * rate + index] = plan
+        counters = [("ABT_CNT", ch, 1) for ch in plans]
+        counters += [("CRC_CNT", ch, 0) for ch in plans]
+        return dict(plans=plans, criterion="deliver", counters=counters,
+                    slips={ch: 1 for ch in plans})
+    return build
+
+
+def slip_noise(kit):
+    """Sixteen channels of 64-byte frames at 4 dB Eb/N0 at 9.6 kbaud.
+
+    check_slip.py runs the floating-point model on the same input and
+    compares the slips it finds against the phase sent with the SLIP aborts
+    of ABT_CNT.
+    """
+    def build(rng, args):
+        plans = {}
+        level = -25.0
+        for ch in range(16):
+            plan = kit.Plan(rate=0, noise=kit.ebn0_noise(level, 0, SLIP_NOISE_EBN0_DB))
+            for order in range(6):
+                plan.frames.append(kit.Frame(kit.random_payload(rng, 64), gap=24, level=level))
+            plans[ch] = plan
+        return dict(plans=plans, criterion="ber", ebn0=SLIP_NOISE_EBN0_DB, slips="model")
     return build
 
 
@@ -204,7 +259,8 @@ def step_not_slip(kit):
                 plans[len(STEP_DEGREES) * rate + index] = plan
         counters = [("ABT_CNT", ch, 0) for ch in plans]
         counters += [("CRC_CNT", ch, 1) for ch in plans]
-        return dict(plans=plans, criterion="deliver", counters=counters)
+        return dict(plans=plans, criterion="deliver", counters=counters,
+                    slips={ch: 0 for ch in plans})
     return build
 
 
@@ -219,6 +275,8 @@ def scenarios(kit):
         "slip_180": phase_step(kit, 180.0, 0, False),
         "slip_ramp": phase_step(kit, 720.0, 48, True),
         "slip_step": step_not_slip(kit),
+        "slip_freq_step": freq_step(kit),
+        "slip_noise_4": slip_noise(kit),
     }
     for rate in range(3):
         table["acq_rate_%d" % rate] = acq_rate(kit, rate)
