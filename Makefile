@@ -16,7 +16,7 @@ TOP_LISTS      := $(wildcard dv/top/tests.list)
 
 .PHONY: ci all lint lint-verilator mutants mutants-draw lint-slang test test-unit test-top elab \
         formal synth pnr pnr-synth pnr-layout pnr-equiv gate-sim coverage mutants \
-        demod-model ds-model clean
+        demod-model ds-model slip-model clean
 
 all: lint test elab
 
@@ -104,6 +104,9 @@ demod-model:
 
 ds-model:
 	python3 dv/model/ds/run_ds_model.py
+
+slip-model:
+	cd dv/model && python3 slip_model.py --write-doc
 
 # ----------------------------------------------------------------------------
 # Synthesis of the full-size design
