@@ -314,3 +314,255 @@ count.
      - low
      - Corrected to 86 bits.
      - None, editorial
+   * - 29
+     - The burst bank (26 bits x 128) fell under the RAM wrapper's limit of
+       4,096 bits and was built as 3,328 flip-flops with a 128-way read
+       multiplexer, 18,113 cells in all, more than the AGC and the
+       derotator together.
+     - medium
+     - The bank lowers the wrapper's limit to 1,024 bits and is placed in
+       one 256 x 32 macro. Every other bank keeps its mapping, and no
+       other context bank is in flip-flops at 128 channels.
+     - ``make synth`` (per-unit figures in the README),
+       ``burst_det/exact_model_full_bank``, ``top/squelch_0`` to ``_2``
+   * - 30
+     - After a REACQ that restarts the estimator, its lag terms still take
+       line samples from before the REACQ, such as the tail of an aborted
+       burst at another carrier offset, and the early estimate is wrong.
+     - high
+     - Each lag term, and at 9.6 kbaud P and T, is taken as zero while it
+       reaches a line sample from before the REACQ, as with the zero line
+       after a clear.
+     - ``top/reacq_abort_9k6_10``, ``_9k6_20``, ``_2k4_10``, ``_2k4_20``,
+       ``freq_est`` unit tests
+   * - 31
+     - After an input overrun the channel's beat count, and so TIMESTAMP,
+       trails the beats transferred for the channel by the beats dropped.
+     - low
+     - None. The count also times the channel's events modulo 16, so it
+       must advance by one per processed beat. The interface datasheet,
+       section 6.3, states this.
+     - None, the behaviour is specified
+   * - 32
+     - No input at the top level raises SLIP. A real slip moves the loop
+       phase more slowly than the carrier, so the slip reference never
+       lies a quarter turn from it, and a frequency step or ramp that slips
+       ends in TIMEOUT or a bad CRC.
+     - high
+     - A second test flags the slip where the quarter-weight average of
+       the folded square of the symbol crosses the negative real axis,
+       1 to 3 symbols after the true slip in the model.
+     - ``top/slip_freq_step``, ``top/slip_ramp``, ``top/slip_noise_4``,
+       ``top/cnt_abort_slip``, ``dd_pll/freq_step_slip``, ``make slip-model``
+
+5 Mintaka-DS review
+===================
+
+The plan of Mintaka-DS was reviewed in the same way, by reading and with
+small numerical models of the search. The budgets that held were the
+64-point FFT at four points per clock in the 16-clock slot, eight 64-bit
+reads and one write per slot of the search line in a one-port macro, the
+search's multipliers, the context of about 2.8 kbit per channel and the
+matched filter's 12 of 14 issue cycles on three multipliers. Findings D1 to
+D6 come from that review. D7 to D13 were found while the architecture was
+written, by working the cases through the reused modules. D14 to D21 come
+from a review of the written architecture, by a reviewer who had only the
+requirements and the DS documents. Model runs are
+those of ``make ds-model``, and tests are named ``ds_top/name`` and
+``ds_search/name``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - Candidates kept by their sum and replaced only by a stronger single
+       look. After two looks a noise candidate's sum is about 7.6 floor
+       units, a new hypothesis beats it 3.4 % of the time, the list freezes
+       and the frozen sums pass T. With M = 4 and T = 35 every noise-only
+       run false-detects (median 8 symbols).
+     - high
+     - Candidates ranked by average power per look, tested at exactly M
+       looks against T x M x floor and dropped when they fail (algorithm
+       document, code search).
+     - ``make ds-model`` (false detections per noise symbol, acquisition
+       after 0 to 200 noise symbols), ``ds_search/noise_only``,
+       ``ds_top/burst_after_noise``
+   * - D2
+     - A 32-symbol preamble is too short at the worst corner (+2362 Hz, a
+       quarter chip off grid): detection takes up to 16 symbols, the
+       handoff leaves 52 Hz against the PLL's hold of about 6 Hz, and the
+       dotting check needs 8.
+     - high
+     - Preamble of 64 symbols. PULL_IN estimates the carrier from 8 prompts
+       with the alternation removed and loads it through the FLL history.
+     - ``make ds-model`` (detection, handoff error and pull-in time at the
+       corners), ``ds_top/acq_corners``
+   * - D3
+     - A strong burst is handed off at a code sidelobe: at 30 dB Es/N0, 55
+       of 60 detections were at a wrong phase, because sidelobe cells enter
+       the list first and reach M looks first.
+     - high
+     - The strongest eligible candidate by average power is handed off, not
+       the one that passed.
+     - ``ds_search/strong_sidelobe``, ``ds_top/acq_high_snr`` (20, 30 and
+       40 dB Es/N0, handoff phase checked)
+   * - D4
+     - The reused synchronizer needs its energy squelch open, but a burst at
+       10 dB Eb/N0 raises the in-band power by 0.5 dB, so no frame starts.
+     - high
+     - The synchronizer's squelch is driven from the channel state (open in
+       PULL_IN, TRACK and FRAME). The burst detector serves RSSI only.
+     - ``ds_top/acq_10db`` with ``CFG`` at reset
+   * - D5
+     - T sized for false frame starts alone gives about 0.05 false
+       detections per symbol, each blinding the channel for a 48-symbol
+       timeout.
+     - medium
+     - M and T from the miss budget with blind time included, abandon after
+       4 symbols of prompt power below the floor, TRACK timeout of 24
+       symbols in the synchronizer.
+     - ``make ds-model`` (miss budget split), ``ds_top/burst_during_false_detection``
+   * - D6
+     - A return to SEARCH that keeps the candidate list can detect a stale
+       candidate at once.
+     - low
+     - Every REACQ and clear empties the list at the search.
+     - ``ds_search/reacq_empties``, ``ds_top/back_to_back_bursts``
+   * - D7
+     - A disable (ENABLE = 0) written while the channel searches never
+       takes effect: the synchronizer raises the CONFIG event only on a
+       symbol, and a searching channel hands it none.
+     - high
+     - In SEARCH the tracking unit hands on an idle zero symbol every 256
+       beats, which also refreshes ``STATUS``.
+     - ``ds_top/disable_in_search``
+   * - D8
+     - The tracking unit abandons in TRACK at the symbol at which the
+       synchronizer finds the sync word. REACQ wins over TRACK in the event
+       store, the channel returns to SEARCH and stops handing on symbols,
+       and the synchronizer keeps a frame open with its page held until the
+       next detection's symbols run into it.
+     - high
+     - The abandoning symbol is handed on with SQ low, so no frame starts
+       on it, and TRACK in the tag already shows a sync found at any earlier
+       symbol, so the unit does not abandon in a frame.
+     - ``ds_top/abandon_at_sync``
+   * - D9
+     - After an abandon the reused synchronizer stays in its search with
+       the squelch closed. It reports busy for 24 idle strobes, holds off a
+       pending disable, and then sends a second REACQ that empties a list
+       already filling with a new burst, which is then detected about 24
+       symbols late.
+     - medium
+     - Synchronizer parameter ``REACQ_IDLE``: a REACQ outside a frame
+       returns it to IDLE without an event.
+     - ``ds_top/burst_after_abandon``, ``frame_sync`` unit tests with the
+       parameter set
+   * - D10
+     - A handoff row checked only by SIDX and GEN is taken again when its
+       SIDX recurs 65,536 samples later with no clear in between, or when a
+       never-written row after reset happens to match, and the channel
+       leaves SEARCH with a stale or random code phase.
+     - medium
+     - A pending flag per channel, cleared by reset, set by the search's
+       write and cleared when the handoff is taken or dropped.
+     - ``ds_top/handoff_wrap`` (a channel searching for over 65,536 beats
+       after a frame), ``ds_top/reset_mid_search``
+   * - D11
+     - The PLL turns its frequency integrator into header units at the
+       tag's RATE, which is 0, so a 150-baud burst's FREQ carries 64 times
+       the loop's share.
+     - medium
+     - PLL parameter ``FREQ_SHIFT`` of 16 for Mintaka-DS.
+     - ``ds_top/header_freq``
+   * - D12
+     - The lost-lock rule in TRACK and the phase loaded at the end of the
+       pull-in have no path in the plan: the lock is formed after the
+       tracking unit, and the FLL history carries frequency only.
+     - medium
+     - A lock flag per channel written by the PLL and read at the next
+       symbol, a fixed delay of one result. The pull-in phase rotates the
+       prompts in the tracking unit.
+     - ``ds_top/lost_lock_track``, ``make ds-model`` with the integer
+       tracking form
+   * - D13
+     - An enable written after a write to the channel's code entry meets an
+       old generation at its first beat, so the init clear is followed by a
+       spurious discard clear.
+     - low
+     - A CFG write that clears the channel (CODE changed, or ENABLE set)
+       loads the channel's generation from its entry (amended by D14).
+     - ``ds_top/table_write_in_use``, ``ds_top/enable_after_table_write``
+   * - D14
+     - A table write to entry 3 (op at phase 5) followed by a CFG write of a
+       channel using entry 3 that changes only THRESH (op at phase 13) set
+       the channel's generation to the new one, so the table-write clear
+       never came and the old search and tracking state ran on with the new
+       chips.
+     - medium
+     - A CFG write loads the generation only when it clears the channel
+       itself (datasheet section 11.2).
+     - ``ds_top/table_write_then_cfg``
+   * - D15
+     - A CODE change (op at phase 5) and a write to the new entry (op at
+       phase 13) before the channel's beat b: b is a clear, and its
+       configuration read then saw an old generation and raised a second
+       clear at b + 1, against the datasheet's one clear.
+     - medium
+     - A table-write request of phase 3 is dropped when the context
+       engine's commit of the same channel in that cycle issues a clear,
+       and kept otherwise, with both outcomes asserted.
+     - ``ds_top/code_change_and_table_write``, context engine unit test of
+       a request in the commit cycle
+   * - D16
+     - 256 writes to one entry between two beats of a channel that uses it
+       wrap the 8-bit generation, and the clear is missed. The plan claimed
+       exactness for any APB traffic.
+     - medium
+     - Software rule of at most 255 writes to one entry between two beats
+       of a channel using it (datasheet section 11.2).
+     - None, a software rule
+   * - D17
+     - A NOSYNC_CNT increment (op at phase 9) and a clear of the counter
+       whose op is at phase 5 of the same slot: the datasheet said the
+       increment came first, the ops give the clear first.
+     - medium
+     - Datasheet section 12 gives the order of the ops.
+     - ``ds_top/nosync_clear_race``
+   * - D18
+     - The handoff's carrier is one FLL history entry, but the tracking
+       row kept no earlier corrections. With the channel's beats far apart
+       the derotator reads only the newest row, two samples later, which
+       held zero for the handoff sample, so the carrier was never loaded.
+     - high
+     - The track row keeps the corrections of the two samples before the
+       newest and writes all three in every history row.
+     - ``ds_top/acq_spaced`` (beats 2,048 clocks apart), ``ds_track`` unit
+       tests with spaced beats
+   * - D19
+     - The derotator drops history entries for SIDX below 3, so a handoff
+       whose entry falls at SIDX 65533 to 65535 is lost at the wrap.
+     - high
+     - Derotator parameter ``HISTORY_COUNT``: a 2-bit count of samples
+       since the last clear or REACQ decides which entries predate them.
+     - ``derotator`` unit test of the wrap at ``HISTORY_COUNT`` = 1
+   * - D20
+     - The TRACK timeout was stated as 24 symbols without an alternating
+       decision, which never expires on random data, while the reused
+       synchronizer restarts its timer only at SETTLE or a dotting run.
+     - medium
+     - Datasheet section 11.3 states the synchronizer's rule.
+     - ``ds_top/track_timeout``
+   * - D21
+     - A clear request now arrives in the commit cycle (phase 3), which the
+       context engine had never been given, and its outcome was not
+       stated.
+     - low
+     - Stated with D15 and asserted in the context engine's checker.
+     - Context engine unit test of a request in the commit cycle
