@@ -333,9 +333,12 @@ def beat_stream(built):
 
 
 def write_beats(path, data, user, gap):
+    block = 1 << 20
     with open(path, "w") as out:
-        out.write("".join("%d %02x %08x\n" % row for row in zip(gap.tolist(), user.tolist(),
-                                                               data.tolist())))
+        for first in range(0, len(data), block):
+            rows = zip(gap[first:first + block].tolist(), user[first:first + block].tolist(),
+                       data[first:first + block].tolist())
+            out.write("".join("%d %02x %08x\n" % row for row in rows))
     return len(data), int(gap.sum() + len(gap))
 
 

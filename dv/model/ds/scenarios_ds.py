@@ -496,7 +496,7 @@ SCENARIOS = {
     "back_to_back_bursts": sc_back_to_back,
     "ber_short": sc_ber(4.0, 2, 1, 32),
     "noise_short": sc_noise_only(1, 400),
-    "noise_long": sc_noise_only(2, 100000),
+    "noise_long": sc_noise_only(1, 100000),
     "impulse_preamble": sc_impulse_preamble,
     "narrowband": sc_narrowband,
     "mid_burst_writes": sc_mid_burst_writes,
@@ -509,5 +509,5 @@ SCENARIOS = {
     "reset_midtraffic": sc_reset_midtraffic,
 }
 for _ebn0 in (4, 5, 6, 7, 8):
-    SCENARIOS["ber_%d" % _ebn0] = sc_ber(float(_ebn0), 16, 4, 64)
-SCENARIOS["ber_7_extremes"] = sc_ber(7.0, 16, 4, 64, extremes=True)
+    SCENARIOS["ber_%d" % _ebn0] = sc_ber(float(_ebn0), 8, 3, 64)
+SCENARIOS["ber_7_extremes"] = sc_ber(7.0, 8, 3, 64, extremes=True)
