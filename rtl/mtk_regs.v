@@ -1,10 +1,11 @@
 // ============================================================================
 // mtk_regs.v : APB4 register file, counters and interrupts
 // ============================================================================
-`include "mtk_defs.vh"
+`include "mtk_ds_defs.vh"
 
 module mtk_regs #(
-    parameter NUM_CHANNELS = 128
+    parameter NUM_CHANNELS = 128,
+    parameter DS_MAP       = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -31,6 +32,7 @@ module mtk_regs #(
     output wire [            7:0] cfg_rd_sq_level,
     output wire [            3:0] cfg_rd_sync_err,
     output wire [            3:0] cfg_rd_dot_run,
+    output wire [            3:0] cfg_rd_code,
     output wire                   cfg_wr_valid,
     output wire [  `MTK_CH_W-1:0] cfg_wr_channel,
     output wire                   cfg_wr_enable,
@@ -48,6 +50,19 @@ module mtk_regs #(
     input wire                   st_squelch,
     input wire [`MTK_RSSI_W-1:0] st_rssi,
     input wire [`MTK_FREQ_W-1:0] st_freq,
+
+    // Code table read ports and tracking status, DS map only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [   `MTK_DS_CODE_SEL_W-1:0] code_search_sel,
+    input  wire [   `MTK_DS_CODE_SEL_W-1:0] code_track_sel,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire [       `MTK_DS_CHIPS-1:0] code_search_chips,
+    output wire [       `MTK_DS_CHIPS-1:0] code_track_chips,
+    input  wire                            ts_valid,
+    input  wire [            `MTK_CH_W-1:0] ts_channel,
+    input  wire [      `MTK_DS_STATE_W-1:0] ts_state,
+    input  wire [`MTK_DS_CODE_PHASE_W-1:0] ts_phase,
+    input  wire                            ts_nosync,
 
     input wire                    in_ovr_valid,
     input wire [   `MTK_CH_W-1:0] in_ovr_channel,
@@ -70,14 +85,26 @@ module mtk_regs #(
 );
 
   localparam N = NUM_CHANNELS;
+  localparam DS = (DS_MAP != 0);
   localparam MAX_CHANNELS = 1 << `MTK_CH_W;
+  localparam CODES = `MTK_DS_CODES;
+  localparam CHIPS = `MTK_DS_CHIPS;
+  localparam TGEN_W = `MTK_DS_TGEN_W;
 
   localparam [3:0] PAGE_GLOBAL = 4'h0;
   localparam [3:0] PAGE_CHANNEL = 4'h1;
   localparam [`MTK_APB_ADDR_W-1:0] REG_FRAME_PEND = `MTK_REG_FRAME_PEND;
   localparam [`MTK_APB_ADDR_W-1:0] REG_CRC_PEND = `MTK_REG_CRC_PEND;
   localparam [`MTK_APB_ADDR_W-1:0] REG_OVR_PEND = `MTK_REG_OVR_PEND;
-  localparam [31:0] PARAM_VALUE = N;
+  localparam [7:0] PARAM_CHANNELS = N;
+  localparam [7:0] PARAM_CODES = CODES;
+  localparam [7:0] PARAM_CHIPS = CHIPS;
+  localparam [31:0] ID_VALUE = DS ? `MTK_DS_ID_VALUE : `MTK_ID_VALUE;
+  localparam [31:0] VERSION_VALUE = DS ? `MTK_DS_VERSION_VALUE : `MTK_VERSION_VALUE;
+  localparam [31:0] PARAM_VALUE = DS ? {8'd0, PARAM_CHIPS, PARAM_CODES, PARAM_CHANNELS} : N;
+  localparam [`MTK_APB_ADDR_W-1:0] REG_TABLE = `MTK_DS_REG_TABLE;
+  localparam [4:0] REG_CH_PHASE = `MTK_DS_REG_CH_PHASE;
+  localparam [4:0] REG_CH_NOSYNC = `MTK_DS_REG_CH_NOSYNC;
 
   // ==========================================================================
   // Transfer registers
@@ -138,14 +165,26 @@ module mtk_regs #(
   wire sel_crc_cnt = channel_block && (addr_offset == `MTK_REG_CH_CRC_CNT);
   wire sel_ovr_cnt = channel_block && (addr_offset == `MTK_REG_CH_OVR_CNT);
   wire sel_abt_cnt = channel_block && (addr_offset == `MTK_REG_CH_ABT_CNT);
-  wire sel_row = sel_cfg || sel_status || sel_crc_cnt || sel_ovr_cnt || sel_abt_cnt;
+  wire sel_phase = DS && channel_block && (addr_offset == REG_CH_PHASE);
+  wire sel_nosync = DS && channel_block && (addr_offset == REG_CH_NOSYNC);
+  wire sel_row = sel_cfg || sel_status || sel_crc_cnt || sel_ovr_cnt || sel_abt_cnt ||
+      sel_phase || sel_nosync;
+
+  // Code table, two words per entry from 0x800 to 0x87C
+  wire sel_table = DS && global_page && (addr_reg[11:7] == REG_TABLE[11:7]);
+  // Read by the DS map only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`MTK_DS_CODE_SEL_W-1:0] table_entry = addr_reg[6:3];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire table_high = addr_reg[2];
 
   wire mapped = sel_id || sel_version || sel_param || sel_irq_enable || sel_irq_status ||
       sel_levels || sel_frames_out || sel_frames_lost || sel_frame_pend || sel_crc_pend ||
-      sel_ovr_pend || sel_row || sel_cmd;
+      sel_ovr_pend || sel_row || sel_cmd || sel_table;
   wire read_only = sel_id || sel_version || sel_param || sel_irq_status || sel_levels ||
-      sel_frames_out || sel_frames_lost || sel_status;
-  wire bad_rate = sel_cfg && wstrb_reg[0] && (wdata_reg[`MTK_CFG_RATE] == 2'd3);
+      sel_frames_out || sel_frames_lost || sel_status || sel_phase;
+  // The DS map refuses no CFG value
+  wire bad_rate = !DS && sel_cfg && wstrb_reg[0] && (wdata_reg[`MTK_CFG_RATE] == 2'd3);
   wire error = !mapped || (write_reg && (read_only || bad_rate));
   wire write_ok = write_reg && !error;
 
@@ -158,11 +197,15 @@ module mtk_regs #(
   // ==========================================================================
   // Register store
   // ==========================================================================
-  wire        apb_op;
-  wire [31:0] row_rdata;
+  wire                      apb_op;
+  wire [              31:0] row_rdata;
+  wire                      store_clear_valid;
+  wire [     `MTK_CH_W-1:0] store_clear_channel;
+  wire [CODES*TGEN_W-1:0] code_gen;
 
   mtk_regs_store #(
-      .NUM_CHANNELS(N)
+      .NUM_CHANNELS(N),
+      .DS_MAP      (DS_MAP)
   ) u_store (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -175,6 +218,8 @@ module mtk_regs #(
       .apb_sel_crc_cnt (sel_crc_cnt),
       .apb_sel_ovr_cnt (sel_ovr_cnt),
       .apb_sel_abt_cnt (sel_abt_cnt),
+      .apb_sel_phase   (sel_phase),
+      .apb_sel_nosync  (sel_nosync),
       .apb_wdata       (wdata_reg),
       .apb_wstrb       (wstrb_reg),
       .apb_op          (apb_op),
@@ -187,6 +232,7 @@ module mtk_regs #(
       .cfg_rd_sq_level (cfg_rd_sq_level),
       .cfg_rd_sync_err (cfg_rd_sync_err),
       .cfg_rd_dot_run  (cfg_rd_dot_run),
+      .cfg_rd_code     (cfg_rd_code),
       .cfg_wr_valid    (cfg_wr_valid),
       .cfg_wr_channel  (cfg_wr_channel),
       .cfg_wr_enable   (cfg_wr_enable),
@@ -194,6 +240,9 @@ module mtk_regs #(
       .act_rd_channel  (act_rd_channel),
       .act_rd_enable   (act_rd_enable),
       .act_rd_rate     (act_rd_rate),
+      .clear_valid     (store_clear_valid),
+      .clear_channel   (store_clear_channel),
+      .code_gen        (code_gen),
       .st_valid        (st_valid),
       .st_channel      (st_channel),
       .st_busy         (st_busy),
@@ -201,6 +250,11 @@ module mtk_regs #(
       .st_squelch      (st_squelch),
       .st_rssi         (st_rssi),
       .st_freq         (st_freq),
+      .ts_valid        (ts_valid),
+      .ts_channel      (ts_channel),
+      .ts_state        (ts_state),
+      .ts_phase        (ts_phase),
+      .ts_nosync       (ts_nosync),
       .in_ovr_valid    (in_ovr_valid),
       .in_ovr_channel  (in_ovr_channel),
       .page_ovr_valid  (page_ovr_valid),
@@ -232,8 +286,51 @@ module mtk_regs #(
     end
   end
 
-  assign clear_req_valid   = clear_req_valid_reg;
-  assign clear_req_channel = clear_req_channel_reg;
+  // A CMD.CLEAR and a request of the store never fall in one cycle
+  assign clear_req_valid   = clear_req_valid_reg || store_clear_valid;
+  assign clear_req_channel = store_clear_valid ? store_clear_channel : clear_req_channel_reg;
+
+  // ==========================================================================
+  // Code table and write generations
+  // ==========================================================================
+  wire [CHIPS-1:0] table_word;
+
+  generate
+    if (DS) begin : g_table
+      reg  [ CHIPS-1:0] chips_reg[0:CODES-1];
+      reg  [TGEN_W-1:0] gen_reg  [0:CODES-1];
+
+      // Write of one 32-bit half under its byte strobes, from the cycle after
+      // the op
+      wire [      63:0] half_strobes = table_high ? {strobe_bits, 32'd0} : {32'd0, strobe_bits};
+      wire [      63:0] half_data = {wdata_reg, wdata_reg};
+      wire              table_write = write_op && sel_table && (wstrb_reg != 4'd0);
+
+      genvar e;
+      for (e = 0; e < CODES; e = e + 1) begin : g_entry
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            chips_reg[e] <= {CHIPS{1'b0}};
+            gen_reg[e]   <= {TGEN_W{1'b0}};
+          end else if (table_write && (table_entry == e)) begin
+            chips_reg[e] <= (chips_reg[e] & ~half_strobes) | (half_data & half_strobes);
+            gen_reg[e]   <= gen_reg[e] + 1'b1;
+          end
+        end
+
+        assign code_gen[e*TGEN_W+:TGEN_W] = gen_reg[e];
+      end
+
+      assign table_word        = chips_reg[table_entry];
+      assign code_search_chips = chips_reg[code_search_sel];
+      assign code_track_chips  = chips_reg[code_track_sel];
+    end else begin : g_no_table
+      assign table_word        = {CHIPS{1'b0}};
+      assign code_gen          = {(CODES * TGEN_W) {1'b0}};
+      assign code_search_chips = {CHIPS{1'b0}};
+      assign code_track_chips  = {CHIPS{1'b0}};
+    end
+  endgenerate
 
   // ==========================================================================
   // Interrupt pending bits
@@ -318,10 +415,10 @@ module mtk_regs #(
   always @(*) begin
     global_word = 32'd0;
     if (sel_id) begin
-      global_word = `MTK_ID_VALUE;
+      global_word = ID_VALUE;
     end
     if (sel_version) begin
-      global_word = `MTK_VERSION_VALUE;
+      global_word = VERSION_VALUE;
     end
     if (sel_param) begin
       global_word = PARAM_VALUE;
@@ -349,6 +446,9 @@ module mtk_regs #(
     end
     if (sel_ovr_pend) begin
       global_word = ovr_pend_all[pend_word*32+:32];
+    end
+    if (sel_table) begin
+      global_word = table_high ? table_word[63:32] : table_word[31:0];
     end
   end
 
