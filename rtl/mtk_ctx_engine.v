@@ -4,7 +4,8 @@
 `include "mtk_defs.vh"
 
 module mtk_ctx_engine #(
-    parameter NUM_CHANNELS = 128
+    parameter NUM_CHANNELS    = 128,
+    parameter CLEAR_AT_COMMIT = 0
 ) (
     input  wire                        clk,
     input  wire                        rst_n,
@@ -271,12 +272,19 @@ module mtk_ctx_engine #(
   reg clear_d2_valid_reg;
   reg [ADDR_W-1:0] clear_d2_index_reg;
 
+  // With CLEAR_AT_COMMIT a request can come in the commit cycle. It is
+  // dropped when that commit clears the same channel, because the beat
+  // already restarts the channel, and it waits for the next beat otherwise.
+  wire clear_req_index_hit = (clear_req_channel[ADDR_W-1:0] == ch);
+  wire clear_req_met = (CLEAR_AT_COMMIT != 0) && commit && clear && clear_req_index_hit;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       clear_d1_valid_reg <= 1'b0;
       clear_d2_valid_reg <= 1'b0;
     end else begin
-      clear_d1_valid_reg <= clear_req_valid && ({1'b0, clear_req_channel} < CH_LIMIT);
+      clear_d1_valid_reg <= clear_req_valid && ({1'b0, clear_req_channel} < CH_LIMIT) &&
+          !clear_req_met;
       clear_d2_valid_reg <= clear_d1_valid_reg;
     end
   end

@@ -4,8 +4,9 @@
 `include "mtk_defs.vh"
 
 module mtk_ctx_engine_checker #(
-    parameter NUM_CHANNELS = 128,
-    parameter ADDR_W       = 7
+    parameter NUM_CHANNELS    = 128,
+    parameter ADDR_W          = 7,
+    parameter CLEAR_AT_COMMIT = 0
 ) (
     input wire                                     clk,
     input wire                                     rst_n,
@@ -28,6 +29,7 @@ module mtk_ctx_engine_checker #(
     input wire                                     commit,
     input wire [                       ADDR_W-1:0] commit_index,
     input wire                                     command_clear,
+    input wire                                     commit_clear,
     input wire                                     event_due,
     input wire [                   `MTK_IDX_W-1:0] commit_idx,
     input wire                                     event_accept,
@@ -278,6 +280,29 @@ module mtk_ctx_engine_checker #(
   ) == clear_set_index)
   else $error("mtk_ctx_engine: clear flag set without its command at %0t", $time);
 
+  // A clear command in the commit cycle of its own channel
+  wire command_meets_commit = clear_req_valid && clear_req_channel < N && commit &&
+      clear_req_channel[ADDR_W-1:0] == commit_index;
+
+  a_command_at_clearing_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      command_meets_commit && commit_clear |-> ##2
+      (clear_set_valid && clear_set_index == $past(commit_index, 2)) == (CLEAR_AT_COMMIT == 0))
+  else $error("mtk_ctx_engine: command at a clearing commit not %s at %0t",
+              CLEAR_AT_COMMIT ? "dropped" : "kept", $time);
+
+  a_command_at_plain_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      command_meets_commit && !commit_clear |-> ##2
+      clear_set_valid && clear_set_index == $past(commit_index, 2))
+  else $error("mtk_ctx_engine: command at a commit without clear not kept at %0t", $time);
+
+  c_command_at_clearing_commit :
+  cover property (@(posedge clk) disable iff (!rst_n) command_meets_commit && commit_clear);
+
+  c_command_at_plain_commit :
+  cover property (@(posedge clk) disable iff (!rst_n) command_meets_commit && !commit_clear);
+
   a_event_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
       event_accept |-> ev_valid && ev_channel == event_index)
@@ -353,8 +378,9 @@ module mtk_ctx_engine_checker #(
 endmodule
 
 bind mtk_ctx_engine mtk_ctx_engine_checker #(
-    .NUM_CHANNELS(NUM_CHANNELS),
-    .ADDR_W      (ADDR_W)
+    .NUM_CHANNELS   (NUM_CHANNELS),
+    .ADDR_W         (ADDR_W),
+    .CLEAR_AT_COMMIT(CLEAR_AT_COMMIT)
 ) u_ctx_engine_checker (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -377,6 +403,7 @@ bind mtk_ctx_engine mtk_ctx_engine_checker #(
     .commit           (commit),
     .commit_index     (ch),
     .command_clear    (command_clear),
+    .commit_clear     (clear),
     .event_due        (event_due),
     .commit_idx       (seq_idx),
     .event_accept     (event_accept),

@@ -4,7 +4,8 @@
 `include "mtk_defs.vh"
 
 module tb_ctx_engine #(
-    parameter NUM_CHANNELS = 4
+    parameter NUM_CHANNELS    = 4,
+    parameter CLEAR_AT_COMMIT = 0
 );
 
   localparam N = NUM_CHANNELS;
@@ -57,7 +58,8 @@ module tb_ctx_engine #(
   wire [          11:0] m_q;
 
   mtk_ctx_engine #(
-      .NUM_CHANNELS(N)
+      .NUM_CHANNELS   (N),
+      .CLEAR_AT_COMMIT(CLEAR_AT_COMMIT)
   ) dut (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -165,6 +167,13 @@ module tb_ctx_engine #(
   int n_config_dropped, n_enables, n_writes, n_cancels;
   int cancel_pct = 0;
 
+  // Clear commands in the commit cycle of their channel
+  int commit_clear_pct = 0;
+  int n_meet_clear, n_meet_plain;
+  bit commit_done;
+  bit commit_was_clear;
+  bit [6:0] commit_channel;
+
   function automatic bit [1:0] last_phase(bit [1:0] rate);
     return (rate == 0) ? 2'd0 : (rate == 1) ? 2'd1 : 2'd3;
   endfunction
@@ -190,6 +199,8 @@ module tb_ctx_engine #(
     bit [31:0] seq_idx;
     bit seq_strobe, due, config_due, clear, new_en, reacq, differs;
     if (!model[s.ch].act_en) return;
+    commit_done = 1;
+    commit_channel = s.ch;
     m = model[s.ch];
     old_last = last_phase(m.act_rate);
     seq_dphase = (m.dphase == old_last) ? 2'd0 : m.dphase + 2'd1;
@@ -226,6 +237,7 @@ module tb_ctx_engine #(
     exp_tag[`MTK_TAG_CRC_DROP] = s.cfg.crc_drop;
     exp_valid = 1;
     exp_data = s.data;
+    commit_was_clear = clear;
 
     if (due && m.code == `MTK_EV_TRACK) n_track++;
 
@@ -314,6 +326,7 @@ module tb_ctx_engine #(
       for (int c = 0; c < N; c++) act_before[c] = model[c].act_en;
 
       // Commit, then the event of the same cycle
+      commit_done = 0;
       if (slot_q.size() != 0 && slot_q[0].pop_cycle + POP_TO_COMMIT == cyc) begin
         slot_t s;
         s = slot_q.pop_front();
@@ -358,7 +371,16 @@ module tb_ctx_engine #(
       // Slot configuration read
       read_seen = cfg_rd_valid;
       if (cfg_rd_valid) read_value = written[cfg_rd_channel];
-      if (clear_req_valid && clear_req_channel < N && act_before[clear_req_channel]) begin
+      if (clear_req_valid && clear_req_channel < N && commit_done &&
+          clear_req_channel == commit_channel) begin
+        if (commit_was_clear) n_meet_clear++;
+        else n_meet_plain++;
+      end
+      // A command that meets a clearing commit of its channel is dropped
+      // when the engine takes commands at the commit
+      if (clear_req_valid && clear_req_channel < N && act_before[clear_req_channel] &&
+          !(CLEAR_AT_COMMIT != 0 && commit_done && commit_was_clear &&
+            clear_req_channel == commit_channel)) begin
         model[clear_req_channel].pend_clear = 1;
         n_clears++;
       end
@@ -486,6 +508,13 @@ module tb_ctx_engine #(
       clear_req_valid   <= 1'b1;
       clear_req_channel <= 7'($urandom_range(0, CH_PICK_MAX));
     end
+    if (commit_clear_pct != 0 && slot_q.size() != 0 && slot_q[0].valid &&
+        slot_q[0].pop_cycle + POP_TO_COMMIT == cyc + 1) begin
+      if ($urandom_range(0, 99) < commit_clear_pct) begin
+        clear_req_valid   <= 1'b1;
+        clear_req_channel <= slot_q[0].ch;
+      end
+    end
 
     // Events of samples at most 5 beats behind the channel's last commit,
     // some stale
@@ -564,6 +593,7 @@ module tb_ctx_engine #(
     void'($value$plusargs("event_rate=%d", event_rate));
     void'($value$plusargs("cfg_rate=%d", cfg_rate_inv));
     void'($value$plusargs("cancel_pct=%d", cancel_pct));
+    void'($value$plusargs("commit_clear_pct=%d", commit_clear_pct));
     void'($value$plusargs("none_weight=%d", code_weight[0]));
     void'($value$plusargs("track_weight=%d", code_weight[1]));
     void'($value$plusargs("reacq_weight=%d", code_weight[2]));
@@ -605,8 +635,12 @@ module tb_ctx_engine #(
              n_disabled_clear, n_events, n_events_taken, n_clears, n_same_channel);
     $display("writes %0d, enables %0d, CONFIG dropped %0d, write-backs %0d", n_writes, n_enables,
              n_config_dropped, n_cancels);
+    if (commit_clear_pct != 0) begin
+      $display("commands in the commit cycle: clearing commit %0d, other commit %0d", n_meet_clear,
+               n_meet_plain);
+    end
     if (n_config == 0 || n_track == 0 || n_reacq == 0 || n_discard == 0 || n_init == 0 ||
-        n_config_dropped == 0) begin
+        n_config_dropped == 0 || (commit_clear_pct != 0 && (n_meet_clear == 0 || n_meet_plain == 0))) begin
       $error("seed %0d: a case was never reached", seed);
       errors++;
     end
