@@ -95,7 +95,11 @@ module mtk_regs_store_checker #(
     input logic       sweep,
     input logic [7:0] defer_count,
     input logic       row_write,
-    input logic       apb_op
+    input logic       apb_op,
+    input logic       ts_valid,
+    input logic       track_valid,
+    input logic       track_take,
+    input logic       clear_valid
 );
 
   localparam MAX_DEFER = 240;
@@ -129,6 +133,16 @@ module mtk_regs_store_checker #(
       page_ovr_valid || crc_fail_valid || abort_valid |-> phase == 4'd1)
   else $error("regs_store: frame output event at phase %0d", phase);
 
+  a_ts_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) ts_valid |-> phase == 4'd8)
+  else $error("regs_store: tracking status at phase %0d", phase);
+
+  // Table-write clears at phase 3, CODE-change clears in R + 1 of an APB op
+  a_clear_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear_valid |-> phase == 4'd3 || phase == 4'd6 || phase == 4'd14)
+  else $error("regs_store: clear request at phase %0d", phase);
+
   a_event_single :
   assert property (@(posedge clk) disable iff (!rst_n)
       $onehot0({page_ovr_valid, crc_fail_valid, abort_valid}))
@@ -147,6 +161,10 @@ module mtk_regs_store_checker #(
       st_valid |-> status_count < 2'd2 || status_take)
   else $error("regs_store: status holding store overwritten");
 
+  a_track_not_overwritten :
+  assert property (@(posedge clk) disable iff (!rst_n) ts_valid |-> !track_valid || track_take)
+  else $error("regs_store: tracking status holding register overwritten");
+
   a_defer_bound :
   assert property (@(posedge clk) disable iff (!rst_n) sweep |-> defer_count <= MAX_DEFER)
   else $error("regs_store: deferred overrun count %0d above %0d", defer_count, MAX_DEFER);
@@ -159,6 +177,12 @@ module mtk_regs_store_checker #(
 
   c_defer_deep :
   cover property (@(posedge clk) disable iff (!rst_n) sweep && defer_count >= 8'd15);
+
+  c_track_op :
+  cover property (@(posedge clk) disable iff (!rst_n) track_take);
+
+  c_table_clear :
+  cover property (@(posedge clk) disable iff (!rst_n) clear_valid && phase == 4'd3);
 
   c_row_write :
   cover property (@(posedge clk) disable iff (!rst_n) row_write);
@@ -199,5 +223,9 @@ bind mtk_regs_store mtk_regs_store_checker #(
     .sweep         (phase_sweep),
     .defer_count   (defer_count),
     .row_write     (write_en_reg),
-    .apb_op        (apb_op)
+    .apb_op        (apb_op),
+    .ts_valid      (ts_valid),
+    .track_valid   (track_valid_reg),
+    .track_take    (track_take),
+    .clear_valid   (clear_valid)
 );
