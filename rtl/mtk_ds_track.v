@@ -76,9 +76,12 @@ module mtk_ds_track #(
   localparam HIST_STAGE = 14;
   localparam WRITE_STAGE = 15;
 
-  // Handoff placement: chip 0 of the first symbol at least FIRST_CHIP beats
-  // after the handoff beat, the point k = -1 two beats before it
-  localparam [8:0] FIRST_CHIP = 9'd37;
+  // Chip 0 of the first symbol at least 39 beats after the handoff beat.
+  // The handoff comes 8 beats after the detection and its carrier enters
+  // the derotator 3 beats later, so this keeps the 37 beats after a load at
+  // the detection beat + 1, and the interpolator taps of that symbol start
+  // after the last filter output that holds input from before the load.
+  localparam [8:0] FIRST_CHIP = 9'd39;
   localparam [8:0] SYMBOL_BEATS = 9'd256;
   localparam [7:0] LAST_POINT = 8'd127;
   localparam [NCO_W-1:0] HALF_STEP = 26'd8388608;

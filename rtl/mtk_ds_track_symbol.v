@@ -58,7 +58,7 @@ module mtk_ds_track_symbol (
   // ==========================================================================
   localparam SUM_W = 22;
   localparam V_W = 16;
-  localparam V_SHIFT = 6;
+  localparam PROMPT_SHIFT = 6;
   localparam POWER_W = 32;
   localparam ENERGY_W = 28;
   localparam CROSS_W = 36;
@@ -72,14 +72,14 @@ module mtk_ds_track_symbol (
   localparam ENTRY_W = `MTK_FLL_ERR_W;
   localparam SIN_W = 12;
   localparam ROT_SHIFT = 11;
-  localparam FLOOR_LEAK = 3;
+  localparam TRACK_FLOOR_LEAK = 3;
   localparam ARM_LEAK = 2;
   localparam LOW_SHIFT = 2;
   localparam [4:0] NORM_UNIT = 5'd4;
-  localparam PHASE_GAIN_PULL = 10;
-  localparam PHASE_GAIN = 8;
-  localparam RATE_GAIN_PULL = 2;
-  localparam RATE_GAIN = 5;
+  localparam DLL_PHASE_PULL = 10;
+  localparam DLL_PHASE = 8;
+  localparam DLL_RATE_PULL = 2;
+  localparam DLL_RATE = 5;
   localparam FLL_SHIFT = 16;
   localparam [RATE_W:0] RATE_LIMIT = 13'd1048;
   localparam [2:0] ABANDON_RUN = 3'd4;
@@ -118,16 +118,16 @@ module mtk_ds_track_symbol (
   wire [SUM_W-1:0] late_sum_q = sums_half[3*SUM_W+:SUM_W];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire [V_W-1:0] pv_i = prompt_sum_i[V_SHIFT+:V_W];
-  wire [V_W-1:0] pv_q = prompt_sum_q[V_SHIFT+:V_W];
-  wire [V_W-1:0] fv_i = first_sum_i[V_SHIFT+:V_W];
-  wire [V_W-1:0] fv_q = first_sum_q[V_SHIFT+:V_W];
-  wire [V_W-1:0] sv_i = second_sum_i[V_SHIFT+:V_W];
-  wire [V_W-1:0] sv_q = second_sum_q[V_SHIFT+:V_W];
-  wire [V_W-1:0] ev_i = early_sum_i[V_SHIFT+:V_W];
-  wire [V_W-1:0] ev_q = early_sum_q[V_SHIFT+:V_W];
-  wire [V_W-1:0] lv_i = late_sum_i[V_SHIFT+:V_W];
-  wire [V_W-1:0] lv_q = late_sum_q[V_SHIFT+:V_W];
+  wire [V_W-1:0] pv_i = prompt_sum_i[PROMPT_SHIFT+:V_W];
+  wire [V_W-1:0] pv_q = prompt_sum_q[PROMPT_SHIFT+:V_W];
+  wire [V_W-1:0] fv_i = first_sum_i[PROMPT_SHIFT+:V_W];
+  wire [V_W-1:0] fv_q = first_sum_q[PROMPT_SHIFT+:V_W];
+  wire [V_W-1:0] sv_i = second_sum_i[PROMPT_SHIFT+:V_W];
+  wire [V_W-1:0] sv_q = second_sum_q[PROMPT_SHIFT+:V_W];
+  wire [V_W-1:0] ev_i = early_sum_i[PROMPT_SHIFT+:V_W];
+  wire [V_W-1:0] ev_q = early_sum_q[PROMPT_SHIFT+:V_W];
+  wire [V_W-1:0] lv_i = late_sum_i[PROMPT_SHIFT+:V_W];
+  wire [V_W-1:0] lv_q = late_sum_q[PROMPT_SHIFT+:V_W];
 
   assign prompt_i = pv_i;
   assign prompt_q = pv_q;
@@ -251,7 +251,7 @@ module mtk_ds_track_symbol (
   // Noise floor and abandon count
   // ==========================================================================
   wire [ENERGY_W:0] floor_diff = {1'b0, energy} - {1'b0, floor};
-  wire [ENERGY_W:0] floor_step = {{FLOOR_LEAK{floor_diff[ENERGY_W]}}, floor_diff[ENERGY_W:FLOOR_LEAK]};
+  wire [ENERGY_W:0] floor_step = {{TRACK_FLOOR_LEAK{floor_diff[ENERGY_W]}}, floor_diff[ENERGY_W:TRACK_FLOOR_LEAK]};
   wire [ENERGY_W-1:0] floor_new = fresh ? energy : floor + floor_step[ENERGY_W-1:0];
 
   reg [ENERGY_W-1:0] floor_reg;
@@ -393,11 +393,11 @@ module mtk_ds_track_symbol (
   // Code loop
   // ==========================================================================
   wire signed [NCO_W-1:0] error_wide = {{(NCO_W - ERR_W) {error_reg[ERR_W-1]}}, error_reg};
-  wire signed [NCO_W-1:0] phase_step = pulling ? error_wide <<< PHASE_GAIN_PULL :
-      error_wide <<< PHASE_GAIN;
+  wire signed [NCO_W-1:0] phase_step = pulling ? error_wide <<< DLL_PHASE_PULL :
+      error_wide <<< DLL_PHASE;
   wire signed [ERR_W-1:0] rate_step = pulling ?
-      ($signed(error_reg) + $signed(16'd2)) >>> RATE_GAIN_PULL :
-      ($signed(error_reg) + $signed(16'd16)) >>> RATE_GAIN;
+      ($signed(error_reg) + $signed(16'd2)) >>> DLL_RATE_PULL :
+      ($signed(error_reg) + $signed(16'd16)) >>> DLL_RATE;
   wire signed [ERR_W-1:0] rate_sum = {{(ERR_W - RATE_W) {rate[RATE_W-1]}}, rate} + rate_step;
   wire signed [ERR_W-1:0] rate_high = {{(ERR_W - RATE_W - 1) {1'b0}}, RATE_LIMIT};
   wire signed [ERR_W-1:0] rate_low = -rate_high;

@@ -17,7 +17,7 @@ SEARCH, PULL_IN, TRACK, FRAME = 0, 1, 2, 3
 # ----------------------------------------------------------------------------
 HANDOFF_DELAY = 8
 BIN_STEP = 2048
-FIRST_CHIP = 37
+FIRST_CHIP = 39
 LAST_POINT = 127
 WRAP = 1 << 24
 STEP_NOMINAL = 1 << 23

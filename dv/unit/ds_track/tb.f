@@ -12,4 +12,5 @@ rtl/mtk_ds_track_symbol.v
 rtl/mtk_ds_track_pull.v
 rtl/mtk_ds_track.v
 dv/checkers/mtk_ctx_bank_checker.sv
+dv/checkers/mtk_ds_track_checker.sv
 dv/unit/ds_track/tb_ds_track.sv
