@@ -20,7 +20,10 @@ module mtk_ds_track #(
     output wire [  `MTK_DS_CODE_SEL_W-1:0] code_rd_sel,
     input  wire [       `MTK_DS_CHIPS-1:0] code_rd_chips,
     input  wire                            ho_valid,
+    // Only CH, SIDX and GEN of the search tag are kept
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [       `MTK_DS_TAG_W-1:0] ho_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [     `MTK_DS_PHASE_W-1:0] ho_phase,
     input  wire [       `MTK_DS_BIN_W-1:0] ho_bin,
     input  wire                            lock_valid,
@@ -166,7 +169,10 @@ module mtk_ds_track #(
   wire reacquire = tag_reg[`MTK_TAG_REACQ];
   wire restart = clear || reacquire;
   wire in_frame = tag_reg[`MTK_TAG_TRACK];
+  // The event target takes only the low bits of IDX
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [`MTK_IDX_W-1:0] beat_index = tag_reg[`MTK_TAG_IDX];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
   // Code table read
@@ -354,7 +360,7 @@ module mtk_ds_track #(
   wire [7:0] chip_offset = {ho_code_phase, 1'b0} + 8'd4 - sample_index[7:0];
   wire [8:0] first_chip = (chip_offset < FIRST_CHIP[7:0]) ? {1'b0, chip_offset} + SYMBOL_BEATS :
       {1'b0, chip_offset};
-  wire [8:0] lead_points = (first_chip - 9'd2) >> 1;
+  wire [7:0] lead_points = first_chip[8:1] - 8'd1;
 
   reg take_reg;
   reg [COUNT_W-1:0] place_count_reg;
@@ -364,7 +370,7 @@ module mtk_ds_track #(
   always @(posedge clk) begin
     if (stage[ROW_STAGE]) begin
       take_reg        <= take;
-      place_count_reg <= LAST_POINT - lead_points[COUNT_W-1:0];
+      place_count_reg <= LAST_POINT - lead_points;
       place_frac_reg  <= first_chip[0] ? {NCO_W{1'b0}} : HALF_STEP;
       bin_reg         <= ho_code_bin;
     end
@@ -420,7 +426,7 @@ module mtk_ds_track #(
       .energy        (corr_reg[C_ENERGY+:ENERGY_W]),
       .half_i        (corr_reg[C_HALF+:Y_W]),
       .half_q        (corr_reg[C_HALF+Y_W+:Y_W]),
-      .sample_index  (sample_index),
+      .sample_low    (sample_index[7:0]),
       .dll_step      (dll_step),
       .count_next    (count_next),
       .frac_next     (frac_next),

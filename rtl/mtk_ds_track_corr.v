@@ -29,7 +29,7 @@ module mtk_ds_track_corr (
     input  wire [               27:0] energy,
     input  wire [   `MTK_SYM_W-1:0]   half_i,
     input  wire [   `MTK_SYM_W-1:0]   half_q,
-    input  wire [ `MTK_SIDX_W-1:0]    sample_index,
+    input  wire [                7:0] sample_low,
     input  wire [               25:0] dll_step,
     output wire [                7:0] count_next,
     output wire [               25:0] frac_next,
@@ -83,13 +83,13 @@ module mtk_ds_track_corr (
   reg         [COUNT_W-1:0] index_reg;
   reg         [NCO_W-1:0] frac_step_reg;
   reg         [COUNT_W-1:0] count_step_reg;
-  reg         [LAG_W-1:0] lag_reg;
+  reg         [LAG_W-PHASE_DROP-1:0] lag_reg;
 
   always @(posedge clk) begin
     if (stage[NCO_STAGE]) begin
       due_reg   <= carry;
       index_reg <= count;
-      lag_reg   <= lag;
+      lag_reg   <= lag[LAG_W-1:PHASE_DROP];
       if (place) begin
         frac_step_reg  <= place_frac;
         count_step_reg <= place_count;
@@ -264,9 +264,9 @@ module mtk_ds_track_corr (
   // Position of chip 0
   // ==========================================================================
   // The point lies 1 + lag beats before the beat that forms it.
-  wire [15:0] lag_fine = {{(16 - LAG_W + PHASE_DROP) {1'b0}}, lag_reg[LAG_W-1:PHASE_DROP]};
+  wire [15:0] lag_fine = {{(16 - LAG_W + PHASE_DROP) {1'b0}}, lag_reg};
 
   assign phase_load = accumulate && (index_reg == {COUNT_W{1'b0}});
-  assign phase_next = {sample_index[7:0] - 8'd1, 8'd0} - lag_fine;
+  assign phase_next = {sample_low - 8'd1, 8'd0} - lag_fine;
 
 endmodule

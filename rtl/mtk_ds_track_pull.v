@@ -3,11 +3,17 @@
 // ============================================================================
 module mtk_ds_track_pull (
     input  wire         clk,
+    // The slot sequence is shared, and the estimate uses stages 1 to 14
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [ 16:0] stage,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire         run,
     input  wire [202:0] est,
     input  wire [255:0] ring,
+    // The ring slot is the PULL_IN count modulo 8
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [  4:0] pull,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [  9:0] theta,
     input  wire [127:0] lane_p,
     input  wire [ 54:0] engine_state,
@@ -286,7 +292,10 @@ module mtk_ds_track_pull (
   wire [ANGLE_W-1:0] angle1 = field0[ANGLE_W-1:0];
   wire [TURNS_W-1:0] a1_wide = {{(TURNS_W - ANGLE_W) {angle1[ANGLE_W-1]}}, angle1};
   wire [TURNS_W-1:0] a4_wide = {{(TURNS_W - ANGLE_W) {angle[ANGLE_W-1]}}, angle};
+  // Only the whole turns of the difference are kept
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [TURNS_W-1:0] wrap_diff = (a1_wide <<< 2) - a4_wide + (23'd1 <<< (ANGLE_W - 1));
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [TURNS_W-1:0] whole = {wrap_diff[TURNS_W-1:ANGLE_W], {ANGLE_W{1'b0}}};
   reg [TURNS_W-1:0] turns4_reg;
 
@@ -310,7 +319,10 @@ module mtk_ds_track_pull (
   wire [LOAD_W-1:0] load_product = {{(LOAD_W - TURNS_W) {turns4[TURNS_W-1]}}, turns4} *
       {{(LOAD_W - 12) {1'b0}}, LOAD_NUM};
   /* verilator lint_on UNUSEDSIGNAL */
+  // The rotation takes the top bits of the angle
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [ANGLE_W-1:0] theta_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     if (stage[7]) begin

@@ -96,22 +96,20 @@ module mtk_ds_track_symbol (
   localparam START_STAGE = 7;
   localparam DIV_STAGE = 7;
   localparam LEAD_STAGE = 8;
-  localparam RECIP_STAGE = 9;
   localparam ERROR_STAGE = 11;
   localparam LOOP_STAGE = 12;
 
   // ==========================================================================
   // Correlator words, 16 bits
   // ==========================================================================
+  // Low bits of the sums go with the shift
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [SUM_W-1:0] prompt_sum_i = sums[0*SUM_W+:SUM_W];
   wire [SUM_W-1:0] prompt_sum_q = sums[1*SUM_W+:SUM_W];
   wire [SUM_W-1:0] first_sum_i = sums[2*SUM_W+:SUM_W];
   wire [SUM_W-1:0] first_sum_q = sums[3*SUM_W+:SUM_W];
   wire [SUM_W-1:0] second_sum_i = prompt_sum_i - first_sum_i;
   wire [SUM_W-1:0] second_sum_q = prompt_sum_q - first_sum_q;
-
-  // Low bits of the sums go with the shift
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [SUM_W-1:0] early_sum_i = sums_half[0*SUM_W+:SUM_W];
   wire [SUM_W-1:0] early_sum_q = sums_half[1*SUM_W+:SUM_W];
   wire [SUM_W-1:0] late_sum_i = sums_half[2*SUM_W+:SUM_W];
@@ -226,7 +224,10 @@ module mtk_ds_track_symbol (
 
   localparam EXT_W = CROSS_W - 2 * V_W;
   wire [CROSS_W-1:0] sum01 = {{EXT_W{p0[2*V_W-1]}}, p0} + {{EXT_W{p1[2*V_W-1]}}, p1};
+  // A power fits 32 bits, so its sum drops the top bits
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [CROSS_W-1:0] sum23 = {{EXT_W{p2[2*V_W-1]}}, p2} + {{EXT_W{p3[2*V_W-1]}}, p3};
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [CROSS_W-1:0] diff23 = {{EXT_W{p2[2*V_W-1]}}, p2} - {{EXT_W{p3[2*V_W-1]}}, p3};
 
   always @(posedge clk) begin
@@ -251,7 +252,12 @@ module mtk_ds_track_symbol (
   // Noise floor and abandon count
   // ==========================================================================
   wire [ENERGY_W:0] floor_diff = {1'b0, energy} - {1'b0, floor};
-  wire [ENERGY_W:0] floor_step = {{TRACK_FLOOR_LEAK{floor_diff[ENERGY_W]}}, floor_diff[ENERGY_W:TRACK_FLOOR_LEAK]};
+  // The step is added modulo the floor width
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ENERGY_W:0] floor_step = {
+    {TRACK_FLOOR_LEAK{floor_diff[ENERGY_W]}}, floor_diff[ENERGY_W:TRACK_FLOOR_LEAK]
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [ENERGY_W-1:0] floor_new = fresh ? energy : floor + floor_step[ENERGY_W-1:0];
 
   reg [ENERGY_W-1:0] floor_reg;
@@ -272,6 +278,8 @@ module mtk_ds_track_symbol (
   // ==========================================================================
   // Arm powers, leaky averages for the settle test
   // ==========================================================================
+  // The step is added modulo the average width
+  /* verilator lint_off UNUSEDSIGNAL */
   function [POWER_W-1:0] arm_update;
     input [POWER_W-1:0] arm;
     input [POWER_W-1:0] power;
@@ -284,6 +292,7 @@ module mtk_ds_track_symbol (
       arm_update = load ? power : arm + step[POWER_W-1:0];
     end
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   reg [POWER_W-1:0] arm_e_reg;
   reg [POWER_W-1:0] arm_p_reg;
@@ -313,8 +322,11 @@ module mtk_ds_track_symbol (
   reg [NUM_W-1:0] numerator_reg;
   reg [NUM_W-1:0] denominator_reg;
 
+  // Difference and sum are halved
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [POWER_W:0] arm_sum = {1'b0, early_power_reg} + {1'b0, late_power_reg};
   wire [POWER_W:0] arm_diff = {1'b0, early_power_reg} - {1'b0, late_power_reg};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     if (stage[DIV_STAGE]) begin
@@ -338,7 +350,10 @@ module mtk_ds_track_symbol (
 
   reg [4:0] lead_reg;
   reg [2:0] mantissa_reg;
+  // Only the three bits below the leading one index the table
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [NUM_W-1:0] aligned = denominator_reg >> (lead - 5'd3);
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     if (stage[LEAD_STAGE]) begin
@@ -422,7 +437,6 @@ module mtk_ds_track_symbol (
   // ==========================================================================
   localparam X_W = 17;
   localparam Y_W = 18;
-  localparam ENGINE_W = X_W + Y_W + ANGLE_W;
 
   wire engine_norm = lend ? lend_norm : stage[NORM_STAGE];
   wire engine_scale = lend ? lend_scale : stage[SCALE_STAGE];
@@ -509,6 +523,8 @@ module mtk_ds_track_symbol (
   // ==========================================================================
   // Symbol handed on
   // ==========================================================================
+  // The rounding bits of the sum are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
   function [V_W-1:0] saturate;
     input [ROT_W-1:0] value;
     reg [ROT_W-ROT_SHIFT-1:0] high;
@@ -523,6 +539,7 @@ module mtk_ds_track_symbol (
       end
     end
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign m_i = rotate ? saturate(rot_i_reg) : pv_i;
   assign m_q = rotate ? saturate(rot_q_reg) : pv_q;
