@@ -296,6 +296,11 @@ def beat_stream(built):
     data = (i & 0xFFF) | ((q & 0xFFF) << 16)
     user = np.tile(np.array(chans), length)
     gap = np.full(len(data), SLOT_CYCLES - 1, dtype=np.int64)
+    run = built["scenario"].burst_beats
+    if run:
+        # Runs of beats at one per clock, each followed by the slots it used
+        gap[:] = 0
+        gap[run::run] = run * SLOT_CYCLES - run
 
     inserts = []
     for sample, beats, ch in built["scenario"].fast_runs:

@@ -115,6 +115,7 @@ class Scenario:
         self.reset_sample = None
         self.sink_stall = 0
         self.fast_runs = []             # (sample index, extra beats, channel)
+        self.burst_beats = 0            # beats sent back to back, then a pause
         self.table = None
         self.early_writes = []
         self.length = 0
@@ -401,7 +402,7 @@ def sc_mid_burst_writes(rng, args):
     return scenario
 
 
-def sc_isolation(others):
+def sc_isolation(others, burst_beats=0):
     def build(rng, args):
         channel_rng = np.random.default_rng([args.seed, 5])
         plan = Plan(code=7)
@@ -419,6 +420,7 @@ def sc_isolation(others):
                 plans[ch] = neighbour
         scenario = Scenario(plans)
         scenario.compare_channel = 5
+        scenario.burst_beats = burst_beats
         scenario.free_channels = [ch for ch in plans if ch != 5]
         zero_counts(scenario, [5])
         return scenario
@@ -504,6 +506,8 @@ SCENARIOS = {
     "isolation_B": sc_isolation("saturated"),
     "isolation_C": sc_isolation("noise"),
     "isolation_b2b": sc_isolation("alone"),
+    "isolation_burst": sc_isolation("alone", 128),
+    "acq_ci": sc_acq(10, 10),
     "overrun": sc_overrun,
     "page_overrun": sc_page_overrun,
     "reset_midtraffic": sc_reset_midtraffic,
