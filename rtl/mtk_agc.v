@@ -4,16 +4,17 @@
 `include "mtk_defs.vh"
 
 module mtk_agc #(
-    parameter NUM_CHANNELS = 128
+    parameter NUM_CHANNELS = 128,
+    parameter TAG_W        = `MTK_TAG_W
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
     input  wire                   s_valid,
-    input  wire [ `MTK_TAG_W-1:0] s_tag,
+    input  wire [      TAG_W-1:0] s_tag,
     input  wire [  `MTK_IN_W-1:0] s_i,
     input  wire [  `MTK_IN_W-1:0] s_q,
     output wire                   m_valid,
-    output wire [ `MTK_TAG_W-1:0] m_tag,
+    output wire [      TAG_W-1:0] m_tag,
     output wire [`MTK_SIDE_W-1:0] m_side,
     output wire [ `MTK_AGC_W-1:0] m_i,
     output wire [ `MTK_AGC_W-1:0] m_q
@@ -85,7 +86,7 @@ module mtk_agc #(
   // ==========================================================================
   // Input capture and clip detection
   // ==========================================================================
-  reg [`MTK_TAG_W-1:0] tag_reg;
+  reg [TAG_W-1:0] tag_reg;
   reg [IN_W-1:0] i_reg;
   reg [IN_W-1:0] q_reg;
   reg clip_reg;

@@ -4,7 +4,8 @@
 `include "mtk_defs.vh"
 
 module mtk_burst_det #(
-    parameter NUM_CHANNELS = 128
+    parameter NUM_CHANNELS = 128,
+    parameter TAG_W        = `MTK_TAG_W
 ) (
     input  wire                     clk,
     input  wire                     rst_n,
@@ -12,7 +13,7 @@ module mtk_burst_det #(
     // Only CH, RATE, CLR and SQ_LEVEL of the tag and the gain code of the
     // side band are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [   `MTK_TAG_W-1:0] s_tag,
+    input  wire [        TAG_W-1:0] s_tag,
     input  wire [  `MTK_SIDE_W-1:0] s_side,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                     s_lag_valid,

@@ -4,17 +4,19 @@
 `include "mtk_defs.vh"
 
 module mtk_dd_pll #(
-    parameter NUM_CHANNELS = 128
+    parameter NUM_CHANNELS = 128,
+    parameter TAG_W        = `MTK_TAG_W,
+    parameter FREQ_SHIFT   = 10
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
     input  wire                   s_valid,
-    input  wire [ `MTK_TAG_W-1:0] s_tag,
+    input  wire [      TAG_W-1:0] s_tag,
     input  wire [`MTK_SIDE_W-1:0] s_side,
     input  wire [ `MTK_SYM_W-1:0] s_i,
     input  wire [ `MTK_SYM_W-1:0] s_q,
     output wire                   m_valid,
-    output wire [ `MTK_TAG_W-1:0] m_tag,
+    output wire [      TAG_W-1:0] m_tag,
     output wire [`MTK_SIDE_W-1:0] m_side,
     output wire                   m_bit,
     output wire [`MTK_SOFT_W-1:0] m_soft,
@@ -99,7 +101,7 @@ module mtk_dd_pll #(
   localparam TURN_SHIFT = 2;
   localparam TURN_FRAC = 2;
   localparam SOFT_SHIFT = 5;
-  localparam FREQ_SHIFT_BASE = 10;
+  localparam FREQ_SHIFT_BASE = FREQ_SHIFT;
 
   // 0.25 dB per 1/128 of a binary logarithm is 12.0412 / 128, as 1541 / 2^14
   localparam [11:0] SNR_SCALE = 12'd1541;
@@ -112,7 +114,7 @@ module mtk_dd_pll #(
   // Slot sequencer and input capture
   // ==========================================================================
   reg [    LATENCY-1:0] stage_reg;
-  reg [ `MTK_TAG_W-1:0] tag_reg;
+  reg [      TAG_W-1:0] tag_reg;
   reg [`MTK_SIDE_W-1:0] side_reg;
   reg [      SYM_W-1:0] in_i_reg;
   reg [      SYM_W-1:0] in_q_reg;

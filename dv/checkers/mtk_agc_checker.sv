@@ -3,15 +3,17 @@
 // ============================================================================
 `include "mtk_defs.vh"
 
-module mtk_agc_checker (
+module mtk_agc_checker #(
+    parameter TAG_W = `MTK_TAG_W
+) (
     input wire                   clk,
     input wire                   rst_n,
     input wire                   s_valid,
-    input wire [ `MTK_TAG_W-1:0] s_tag,
+    input wire [      TAG_W-1:0] s_tag,
     input wire [  `MTK_IN_W-1:0] s_i,
     input wire [  `MTK_IN_W-1:0] s_q,
     input wire                   m_valid,
-    input wire [ `MTK_TAG_W-1:0] m_tag,
+    input wire [      TAG_W-1:0] m_tag,
     input wire [`MTK_SIDE_W-1:0] m_side,
     input wire [ `MTK_AGC_W-1:0] m_i,
     input wire [ `MTK_AGC_W-1:0] m_q,
@@ -99,7 +101,9 @@ module mtk_agc_checker (
 
 endmodule
 
-bind mtk_agc mtk_agc_checker u_agc_checker (
+bind mtk_agc mtk_agc_checker #(
+    .TAG_W(TAG_W)
+) u_agc_checker (
     .clk       (clk),
     .rst_n     (rst_n),
     .s_valid   (s_valid),

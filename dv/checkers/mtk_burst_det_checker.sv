@@ -7,12 +7,13 @@ module mtk_burst_det_checker #(
     parameter NUM_CHANNELS = 128,
     parameter LATENCY      = 18,
     parameter LAG_DELAY    = 2,
-    parameter WRITE_DELAY  = 10
+    parameter WRITE_DELAY  = 10,
+    parameter TAG_W        = `MTK_TAG_W
 ) (
     input wire                     clk,
     input wire                     rst_n,
     input wire                     s_valid,
-    input wire [   `MTK_TAG_W-1:0] s_tag,
+    input wire [        TAG_W-1:0] s_tag,
     input wire [  `MTK_SIDE_W-1:0] s_side,
     input wire                     s_lag_valid,
     input wire [2*`MTK_LINE_W-1:0] s_lag0,
@@ -52,7 +53,7 @@ module mtk_burst_det_checker #(
   wire settled = (up_count_reg >= LATENCY);
 
   // Tag of the sample that leaves
-  reg [`MTK_TAG_W-1:0] tag_delay[LATENCY];
+  reg [TAG_W-1:0] tag_delay[LATENCY];
 
   always @(posedge clk) begin
     tag_delay[0] <= s_tag;
@@ -156,7 +157,8 @@ bind mtk_burst_det mtk_burst_det_checker #(
     .NUM_CHANNELS(NUM_CHANNELS),
     .LATENCY     (LATENCY),
     .LAG_DELAY   (LAG_STAGE),
-    .WRITE_DELAY (WRITE_STAGE)
+    .WRITE_DELAY (WRITE_STAGE),
+    .TAG_W       (TAG_W)
 ) u_burst_det_checker (
     .clk        (clk),
     .rst_n      (rst_n),

@@ -3,14 +3,16 @@
 // ============================================================================
 `include "mtk_defs.vh"
 
-module mtk_dd_pll_checker (
+module mtk_dd_pll_checker #(
+    parameter TAG_W = `MTK_TAG_W
+) (
     input wire                   clk,
     input wire                   rst_n,
     input wire                   s_valid,
-    input wire [ `MTK_TAG_W-1:0] s_tag,
+    input wire [      TAG_W-1:0] s_tag,
     input wire [`MTK_SIDE_W-1:0] s_side,
     input wire                   m_valid,
-    input wire [ `MTK_TAG_W-1:0] m_tag,
+    input wire [      TAG_W-1:0] m_tag,
     input wire [`MTK_SIDE_W-1:0] m_side,
     input wire                   m_bit,
     input wire [`MTK_SOFT_W-1:0] m_soft,
@@ -127,7 +129,9 @@ module mtk_dd_pll_checker (
 
 endmodule
 
-bind mtk_dd_pll mtk_dd_pll_checker u_dd_pll_checker (
+bind mtk_dd_pll mtk_dd_pll_checker #(
+    .TAG_W(TAG_W)
+) u_dd_pll_checker (
     .clk      (clk),
     .rst_n    (rst_n),
     .s_valid  (s_valid),

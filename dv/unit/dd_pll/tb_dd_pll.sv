@@ -4,7 +4,9 @@
 `timescale 1ns / 1ps
 `include "mtk_defs.vh"
 
-module tb_dd_pll;
+module tb_dd_pll #(
+    parameter FREQ_SHIFT = 10
+);
 
   localparam N = 4;
   localparam SLOT = 16;
@@ -46,7 +48,8 @@ module tb_dd_pll;
   wire [`MTK_FREQ_W-1:0] m_freq;
 
   mtk_dd_pll #(
-      .NUM_CHANNELS(N)
+      .NUM_CHANNELS(N),
+      .FREQ_SHIFT  (FREQ_SHIFT)
   ) dut (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -365,7 +368,7 @@ module tb_dd_pll;
       model_slip_ref[ch] = model_phase[ch] >> 8;
     end
 
-    exp_freq = int'(16'(side_freq[ch] + (model_integ[ch] >>> (10 + rate[ch]))));
+    exp_freq = int'(16'(side_freq[ch] + (model_integ[ch] >>> (FREQ_SHIFT + rate[ch]))));
     if (exp_freq >= 32768) exp_freq -= 65536;
 
     // A settling symbol leaves every field at zero
@@ -506,7 +509,8 @@ module tb_dd_pll;
             else if ((out_bit == tx_bit[ch]) != (polarity[ch] > 0)) bit_errors++;
           end
           if (k == length - 1) begin
-            expected = side_freq[ch] + $rtoi(freq[ch] * 16384.0 / (1 << rate[ch]));
+            expected = side_freq[ch] +
+                $rtoi(freq[ch] * 16384.0 / (1 << rate[ch]) / (1 << (FREQ_SHIFT - 10)));
             freq_sum += out_freq - expected;
             freq_sq += (out_freq - expected) * (out_freq - expected);
             if (out_freq - expected > freq_tol || expected - out_freq > freq_tol) begin
