@@ -271,6 +271,15 @@ def scenario(name, rng, stim_dir):
             channels = [chan, noise]
         results, _, _ = run(channels, schedule, codes, lock_track, stim_dir)
         check_clean(results, data, 3)
+        if name == "spaced":
+            # the same burst with its beats back to back gives the same results
+            alone, _ = burst_channel(3, 5, codes[5], np.random.default_rng(7), beats, 1002.3, 3)
+            scratch = os.path.join(stim_dir, "alone")
+            os.makedirs(scratch, exist_ok=True)
+            reference, _, _ = run([alone], [(c, 0) for c in slots(beats, SLOT)], codes, lock_track,
+                                  scratch)
+            mine = [r for r in results if r["ch"] == 3]
+            assert mine == reference, "channel 3 differs with its beats spaced"
     elif name == "fault":
         # handoff at SIDX 1008, bin +20, beats 2,048 clocks apart
         beats = 1040
