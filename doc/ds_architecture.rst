@@ -107,6 +107,9 @@ Module                  Parameter            Mintaka-DS value            What it
 ``mtk_regs_store``                                                       interface datasheet (section 10)
 ======================  ===================  ==========================  ====================================
 
+Without the band-edge filters the filter line also drops its difference
+pre-adders, which only the b filters use.
+
 Defaults: ``TAG_W`` = ``MTK_TAG_W``, ``USE_CIC`` = 1, ``BAND_EDGE`` = 1,
 ``FREQ_SHIFT`` = 10, ``HISTORY_COUNT`` = 0, ``HDR_SEL_LSB`` = 59, ``HDR_SEL_W`` = 2,
 ``SEARCH_TIMEOUT`` = 127, ``REACQ_IDLE`` = 0, ``DS_MAP`` = 0.
@@ -117,7 +120,8 @@ leave the synchronizer in its search with the squelch closed. It would then
 stay busy for 24 idle strobes, hold off a pending disable, and send a
 second REACQ that empties a candidate list already filling with a new
 burst. In Mintaka-RX no REACQ reaches the synchronizer in its search, so the
-parameter changes nothing there.
+parameter changes nothing there. A pending disable's CONFIG event may still leave on the REACQ beat
+itself, as it would on an idle strobe.
 
 The register unit with ``DS_MAP`` = 1 has the ports of section 10.3, which
 ``mtk_rx_top`` ties to zero or leaves open. The carrier estimator
@@ -143,7 +147,7 @@ THRESH     [97:90]   ``CFG.THRESH`` of the slot configuration
 
 The register store returns THRESH on ``cfg_rd_sq_level`` and CODE on
 ``cfg_rd_code`` in the commit cycle (phase 3). ``mtk_ds_top`` registers
-CODE in that cycle and appends it and the tag's SQ_LEVEL field to the
+CODE one cycle after ``cfg_rd_valid``, which is that cycle, and appends it and the tag's SQ_LEVEL field to the
 context engine's ``m_tag`` at phase 4, so both fields are the values of the
 same configuration read as the rest of the tag. The burst detector's
 squelch, which reads SQ_LEVEL, is not used.
@@ -402,10 +406,11 @@ tracking unit keeps in its track row.
 Mintaka-RX drops every entry for a sample n below 3, with n the 16-bit
 SIDX, which also drops the entries written just before SIDX wraps. A
 handoff's carrier is a single entry, so a handoff at SIDX 65533 to 65535
-would be lost. With ``HISTORY_COUNT`` = 1 the derotator keeps a 2-bit
-saturating count of samples since the last clear or REACQ in its nco row
-and drops an entry only while that count shows it predates them, with
-SIDX compared modulo 2^16. The entries are zero in SEARCH,
+would be lost. With ``HISTORY_COUNT`` = 1 the derotator decides by the
+2-bit count of samples since the last clear or REACQ that its nco row
+already holds, and the rule on SIDX below 3 is not applied. As in
+Mintaka-RX, a restart at sample R drops the entries of samples R - 2,
+R - 1 and R, which the tracking unit writes as zero. The entries are zero in SEARCH,
 the handoff's carrier (2,048 units per bin) at the beat that takes the
 handoff, the pull-in estimate at the beat that ends the pull-in, and the
 FLL correction at every symbol in TRACK and FRAME. The derotator zeroes its
@@ -571,7 +576,7 @@ SQ_LEVEL       [11:4]      ``CFG.THRESH``
 SQ             [22]        Squelch reported by the synchronizer, not readable
 CODE           [114:111]   ``CFG.CODE``
 TGEN           [122:115]   Write generation of the entry CODE at the last
-                           configuration read or CFG write
+                           configuration read or clearing CFG write
 STATE          [124:123]   ``STATUS.STATE``
 PHASE          [140:125]   ``PHASE``
 NOSYNC_CNT     [156:141]   Detections that found no sync word
