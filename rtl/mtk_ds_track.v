@@ -73,6 +73,7 @@ module mtk_ds_track #(
   localparam RING = 8;
   localparam SUMS_W = 88;
   localparam ENERGY_W = 28;
+  localparam ENGINE_W = 55;
 
   localparam LAST_STAGE = 16;
   localparam ROW_STAGE = 1;
@@ -113,8 +114,10 @@ module mtk_ds_track #(
   localparam T_ARMS = T_FLOOR + FLOOR_W;
   localparam T_THETA = T_ARMS + ARMS_W;
   localparam T_RING = T_THETA + THETA_W;
-  localparam T_EST = T_RING + RING * PROMPT_W;
-  localparam EST_W = 4 + 4 * 36 + 55;
+  localparam T_FLL = T_RING + RING * PROMPT_W;
+  localparam T_EST = T_FLL + 1;
+  localparam EST_W = 4 + 4 * 36 + ENGINE_W;
+  localparam T_ENGINE = T_EST + EST_W - ENGINE_W;
   localparam TRACK_W = T_EST + EST_W;
 
   // ==========================================================================
@@ -341,6 +344,7 @@ module mtk_ds_track #(
   wire pulling = (state == `MTK_DS_ST_PULL_IN);
   wire tracking = (state == `MTK_DS_ST_TRACK) && !in_frame;
   wire work = close && open && !searching;
+  wire fll_resume = track_reg[T_FLL] && !searching;
 
   // ==========================================================================
   // Handoff
@@ -496,6 +500,8 @@ module mtk_ds_track #(
       .lock             (lock_read_reg),
       .theta            (track_reg[T_THETA+:THETA_W]),
       .rotate           (!pulling),
+      .fll_resume       (fll_resume),
+      .fll_state        (track_reg[T_ENGINE+:ENGINE_W]),
       .lend             (lend),
       .lend_a           (lend_a),
       .lend_b           (lend_b),
@@ -593,7 +599,7 @@ module mtk_ds_track #(
       entry = {{(ENTRY_W - `MTK_DS_BIN_W) {bin_reg[`MTK_DS_BIN_W-1]}}, bin_reg} * BIN_STEP;
     end else if (est_entry_valid) begin
       entry = est_entry;
-    end else if (work && !pulling) begin
+    end else if (fll_resume) begin
       entry = fll_entry;
     end
   end
@@ -688,9 +694,13 @@ module mtk_ds_track #(
     track_wr_data[T_ARMS+:ARMS_W]         = work ? arms_next : track_reg[T_ARMS+:ARMS_W];
     track_wr_data[T_THETA+:THETA_W]       = take_reg ? {THETA_W{1'b0}} : theta_next;
     track_wr_data[T_RING+:RING*PROMPT_W]  = ring_new;
+    track_wr_data[T_FLL]                  = work && !pulling;
     track_wr_data[T_EST+:EST_W]           = take_reg ? {EST_W{1'b0}} : est_next;
     if (enter_track) begin
       track_wr_data[T_EST+:4] = 4'd1;
+    end
+    if (work && !pulling) begin
+      track_wr_data[T_ENGINE+:ENGINE_W] = engine_state;
     end
   end
 

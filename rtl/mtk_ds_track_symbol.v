@@ -22,6 +22,8 @@ module mtk_ds_track_symbol (
     input  wire                         lock,
     input  wire [                  9:0] theta,
     input  wire                         rotate,
+    input  wire                         fll_resume,
+    input  wire [                 54:0] fll_state,
     // Lanes and angle engine lent to the pull-in estimate
     input  wire                         lend,
     input  wire [                 63:0] lend_a,
@@ -98,6 +100,8 @@ module mtk_ds_track_symbol (
   localparam LEAD_STAGE = 8;
   localparam ERROR_STAGE = 11;
   localparam LOOP_STAGE = 12;
+  localparam RESUME_STAGE = 2;
+  localparam [3:0] FLL_RESUME_INDEX = 4'd6;
 
   // ==========================================================================
   // Correlator words, 16 bits
@@ -438,15 +442,24 @@ module mtk_ds_track_symbol (
   localparam X_W = 17;
   localparam Y_W = 18;
 
-  wire engine_norm = lend ? lend_norm : stage[NORM_STAGE];
-  wire engine_scale = lend ? lend_scale : stage[SCALE_STAGE];
-  wire engine_start = lend ? lend_start : stage[START_STAGE];
-  wire engine_step = lend ? lend_step : (stage[8] || stage[9] || stage[10] || stage[11] ||
-                                         stage[12] || stage[13]);
+  // Iterations 0 to 5 at stages 8 to 13 of the symbol's beat, and 6 to 11
+  // at stages 3 to 8 of the channel's next beat, resumed from the row
+  wire fll_first = !lend && work;
+  wire fll_last = !lend && fll_resume;
+  wire engine_norm = lend ? lend_norm : fll_first && stage[NORM_STAGE];
+  wire engine_scale = lend ? lend_scale : fll_first && stage[SCALE_STAGE];
+  wire engine_start = lend ? lend_start : fll_first && stage[START_STAGE];
+  wire engine_resume = lend ? lend_resume : fll_last && stage[RESUME_STAGE];
+  wire [54:0] resume_state = lend ? lend_resume_state : fll_state;
+  wire engine_step = lend ? lend_step :
+      (fll_first && (stage[8] || stage[9] || stage[10] || stage[11] || stage[12] || stage[13])) ||
+      (fll_last && (stage[3] || stage[4] || stage[5] || stage[6] || stage[7] || stage[8]));
   reg [3:0] step_index_reg;
 
   always @(posedge clk) begin
-    if (stage[START_STAGE]) begin
+    if (stage[RESUME_STAGE]) begin
+      step_index_reg <= FLL_RESUME_INDEX;
+    end else if (engine_start) begin
       step_index_reg <= 4'd0;
     end else if (engine_step) begin
       step_index_reg <= step_index_reg + 4'd1;
@@ -466,10 +479,10 @@ module mtk_ds_track_symbol (
       .norm_en     (engine_norm),
       .scale_en    (engine_scale),
       .start_en    (engine_start),
-      .resume_en   (lend && lend_resume),
-      .resume_x    (lend_resume_state[0+:X_W]),
-      .resume_y    (lend_resume_state[X_W+:Y_W]),
-      .resume_angle(lend_resume_state[X_W+Y_W+:ANGLE_W]),
+      .resume_en   (engine_resume),
+      .resume_x    (resume_state[0+:X_W]),
+      .resume_y    (resume_state[X_W+:Y_W]),
+      .resume_angle(resume_state[X_W+Y_W+:ANGLE_W]),
       .step_en     (engine_step),
       .step_index  (lend ? lend_index : step_index_reg),
       .x           (engine_x),

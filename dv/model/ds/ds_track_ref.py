@@ -35,7 +35,7 @@ PHASE_GAIN_PULL, PHASE_GAIN = 10, 8
 RATE_GAIN_PULL, RATE_GAIN = 2, 5
 RATE_LIMIT = 1048
 FLL_SHIFT = 16
-FLL_STEPS = 6
+FLL_STEPS = 12
 RECIPROCAL = (241, 216, 195, 178, 164, 152, 141, 132)
 ARCTAN = (131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304, 652, 326, 163, 81, 41,
           20, 10, 5)
@@ -131,7 +131,8 @@ def leading_one(value):
 # ----------------------------------------------------------------------------
 def reset_track():
     return dict(state=SEARCH, gone=0, open=0, close=0, fresh=0, settle=0, was_lock=0, clip=0,
-                count=0, frac=0, rate=0, pull=0, below=0, phase=0, prev0=0, prev1=0,
+                count=0, frac=0, rate=0, pull=0, below=0, phase=0, prev0=0, prev1=0, fll=0,
+                fll_entry=0,
                 floor=0, arms=[0, 0, 0], theta=0, ring=[(0, 0)] * 8, est=0,
                 r1=(0, 0), r4=(0, 0), a1=0, t4=0, spin=(0, 0))
 
@@ -200,6 +201,7 @@ class TrackUnit:
         pulling = state == PULL_IN
         tracking = state == TRACK and not in_frame
         work = t["close"] and t["open"] and not searching
+        fll_resume = t["fll"] and not searching
         lock_read = self.lock[ch]
 
         # code NCO
@@ -374,8 +376,8 @@ class TrackUnit:
             entry = wrap(ho_bin * BIN_STEP, 18)
         elif est_entry is not None:
             entry = est_entry
-        elif work and not pulling:
-            entry = fll_entry
+        elif fll_resume:
+            entry = t["fll_entry"]
         else:
             entry = 0
         history = dict(ch=ch, gen=gen, sidx=sidx, entries=(entry, t["prev0"], t["prev1"]))
@@ -415,6 +417,8 @@ class TrackUnit:
         n["floor"] = floor_next if work else t["floor"]
         n["arms"] = arms_next if work else t["arms"]
         n["theta"] = 0 if take else theta_next
+        n["fll"] = int(bool(work and not pulling))
+        n["fll_entry"] = fll_entry
         if store:
             n["ring"][(pull_next - 1) & 7] = prompt_v
         if take:
