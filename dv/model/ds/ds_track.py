@@ -54,7 +54,7 @@ PARAMS = dict(
     fll_gain=2.0 ** -9,
     abandon_factor=1.0, abandon_run=4, floor_leak=2.0 ** -3, arm_leak=2.0 ** -2,
     track_timeout=24,
-    prompt_shift=5,
+    prompt_shift=6,
 )
 
 # synchronizer and PLL of Mintaka-RX at their reset values; the search
@@ -558,9 +558,10 @@ def make_batch(seed, count, ebn0_db, freq_hz=None, ppm=None, payload=16, noise_o
         clock = rng.uniform(-100, 100) if ppm is None else ppm * rng.choice([-1, 1])
         lead = rng.uniform(0.5, 1.5)
         x, burst = ds_channel.burst_input(rng, word, ebn0_db, freq, clock, lead_symbols=lead,
-                                          length=payload, symbols=symbols)
+                                          length=payload, symbols=1 if noise_only else symbols)
         if noise_only:
-            x = ds_channel.synthesize(len(x), [], rng)[0]
+            beats = int(lead * SAMPLES_PER_SYMBOL + (len(burst.bits) + 2) * SAMPLES_PER_SYMBOL)
+            x = ds_channel.synthesize(beats, [], rng)[0]
         chip = SAMPLES_PER_CHIP / (1 + clock * 1e-6)
         chip0 = burst.start + ds_channel.FILTER_DELAY
         at = int(rng.integers(2, 17))
@@ -584,13 +585,25 @@ def make_batch(seed, count, ebn0_db, freq_hz=None, ppm=None, payload=16, noise_o
 
 
 def run_batch(job):
-    """One batch of a figure point; returns per-burst summaries."""
+    """One batch of a figure point; returns per-burst summaries.
+
+    fixed may be a tuple of both forms, which then run on the same bursts
+    and give one summary each.
+    """
     seed, count, ebn0_db, kwargs, fixed, params = job
     symbols = kwargs.pop("run_symbols", None)
     samples, handoff, codes, info = make_batch(seed, count, ebn0_db, **kwargs)
     if symbols is None:
         symbols = max(len(b) for b in info["bits"]) + 4
-    out = track(samples, handoff, codes, symbols, truth=info, params=params, fixed=fixed)
+    if isinstance(fixed, tuple):
+        return [summarise(track(samples, handoff, codes, symbols, truth=info, params=params,
+                                fixed=form), info) for form in fixed]
+    return summarise(track(samples, handoff, codes, symbols, truth=info, params=params,
+                           fixed=fixed), info)
+
+
+def summarise(out, info):
+    count = len(out["sync"])
     errors, compared = np.zeros(count, dtype=int), np.zeros(count, dtype=int)
     for b in range(count):
         sent = info["bits"][b][ds_preamble_end():]
@@ -622,6 +635,79 @@ def run_point(seed, bursts, ebn0_db, fixed=False, params=None, batch=None, worke
             for k in range((bursts + batch - 1) // batch)]
     with ProcessPoolExecutor(workers) as pool:
         parts = list(pool.map(run_batch, jobs))
+    if isinstance(fixed, tuple):
+        return [{key: np.concatenate([part[form][key] for part in parts]) for key in parts[0][form]}
+                for form in range(len(fixed))]
+    return {key: np.concatenate([part[key] for part in parts]) for key in parts[0]}
+
+
+def acquire_batch(job):
+    """Search and tracking of one batch of bursts, end to end.
+
+    Each burst follows 2 to 10 symbols of noise with a random carrier, clock
+    offset, code and phase. The code search of ds_search.py runs on the
+    Mintaka-RX front end up to the end of the preamble, and its first
+    detection is handed to track(). Returns per-burst arrays: detected,
+    handoff code error (half chips) and carrier error (Hz), sync found and
+    frame good.
+    """
+    import ds_channel
+    import ds_search
+    seed, count, ebn0_db = job
+    rng = np.random.default_rng(seed)
+    words = ds_channel.codes()
+    inputs, bursts, chosen = [], [], []
+    for _ in range(count):
+        word = words[rng.integers(len(words))]
+        x, burst = ds_channel.burst_input(rng, word, ebn0_db, rng.uniform(-2400, 2400),
+                                          rng.uniform(-100, 100),
+                                          lead_symbols=rng.uniform(2, 10), length=16)
+        inputs.append(x)
+        bursts.append(burst)
+        chosen.append(word)
+    width = max(len(x) for x in inputs)
+    x = np.stack([np.pad(v, (0, width - len(v))) for v in inputs])
+
+    # search up to the end of the preamble, AGC-level input for tracking
+    search = ds_search.Search(count, chosen)
+    stop = int(max(b.start for b in bursts) / 2) + ds_channel.PREAMBLE_SYMBOLS * ds_search.PERIOD
+    ds_search.Runner([search]).feed(x, stop=stop)
+    agc = ds_search.FrontEnd(count)(x, keep_agc=True)[1]
+
+    detected = np.array([len(search.detections[row]) > 0 for row in range(count)])
+    handoff = dict(index=np.zeros(count, dtype=np.int64), phase=np.zeros(count, dtype=np.int64),
+                   bin=np.zeros(count, dtype=np.int64))
+    phase_error = np.full(count, np.nan)
+    freq_error = np.full(count, np.nan)
+    for row in np.flatnonzero(detected):
+        hit = search.detections[row][0]
+        handoff["index"][row] = 2 * hit["t"] + 2
+        handoff["phase"][row] = hit["phase"]
+        handoff["bin"][row] = hit["bin"]
+        true = ds_channel.aligned_phase(bursts[row].start, bursts[row].ppm, 2 * hit["t"])
+        phase_error[row] = np.mod(hit["phase"] - true + 64, 128) - 64
+        freq_error[row] = hit["bin"] * BIN_HZ - bursts[row].freq_hz
+    rows = np.flatnonzero(detected)
+    sync = np.zeros(count, dtype=bool)
+    good = np.zeros(count, dtype=bool)
+    if len(rows):
+        symbols = max(len(b.bits) for b in bursts) + 4
+        codes = np.array([ds_channel.code_chips(chosen[row]) for row in rows])
+        out = track(agc[rows], {key: value[rows] for key, value in handoff.items()}, codes, symbols)
+        sync[rows] = out["sync"]
+        good[rows] = [f is not None and not f["crc_err"] and f["payload"] == bursts[row].payload
+                      for f, row in zip(out["frames"], rows)]
+    return dict(detected=detected, phase_error=phase_error, freq_error=freq_error, sync=sync,
+                good=good)
+
+
+def acquire_point(seed, bursts, ebn0_db, workers=None):
+    workers = workers or min(8, os.cpu_count() or 1)
+    batch = min(125, -(-bursts // workers))
+    jobs = [(seed * 1000 + k, min(batch, bursts - k * batch), ebn0_db)
+            for k in range((bursts + batch - 1) // batch)]
+    with ProcessPoolExecutor(workers) as pool:
+        parts = list(pool.map(acquire_batch, jobs))
     return {key: np.concatenate([part[key] for part in parts]) for key in parts[0]}
 
 
@@ -674,22 +760,70 @@ def implied_ebn0(ber):
     return float(10 * np.log10(norm.isf(ber) ** 2 / 2))
 
 
+def pulse_loss(code_rms):
+    """Mean prompt power loss in dB of a normal code error, rms in chips."""
+    nodes, weights = np.polynomial.hermite_e.hermegauss(40)
+    gain = (weights * raised_cosine(code_rms * nodes) ** 2).sum() / weights.sum()
+    return float(-10 * np.log10(gain))
+
+
+def farrow_loss():
+    """Worst prompt power loss in dB of the cubic at the chip peak."""
+    mu = np.linspace(0.0, 1.0, 257)
+    taps = raised_cosine((np.arange(-1, 3)[None, :] - mu[:, None]) / SAMPLES_PER_CHIP)
+    peak = farrow_float(taps, mu)
+    return float(-20 * np.log10(np.min(peak)))
+
+
+def carrier_loss(freq_rms):
+    """Prompt power loss in dB of a carrier error over one symbol."""
+    return float(-20 * np.log10(np.sinc(freq_rms / BAUD)))
+
+
 def ber_of(point):
     return point["errors"].sum() / max(point["compared"].sum(), 1)
 
 
-def figures(quick=False):
+class Rows(list):
+    """Figure rows, printed as they are added when echo is set."""
+
+    def __init__(self, echo):
+        super().__init__()
+        self.echo = echo
+
+    def append(self, row):
+        super().append(row)
+        if self.echo:
+            print("%-58s %-34s %s" % row, flush=True)
+
+
+def figures(quick=False, echo=False):
     """Tracking figures as rows of (name, value, target)."""
     bursts = 100 if quick else 1000
-    rows = []
+    rows = Rows(echo)
 
     # bit error rate over the full offset range, then at the extremes
     for ebn0 in (4, 5, 6, 7, 8):
-        point = run_point(40 + ebn0, bursts, float(ebn0))
+        if ebn0 == 6:
+            point, fixed_point = run_point(40 + ebn0, bursts, 6.0, fixed=(False, True))
+        else:
+            point = run_point(40 + ebn0, bursts, float(ebn0))
         ber = ber_of(point)
         rows.append(("BER at %d dB, %d bits" % (ebn0, point["compared"].sum()),
                      "%.2e (%.2f dB from theory)" % (ber, ebn0 - implied_ebn0(ber)),
                      "<= %.2e (Q at %d dB, 1 dB)" % (theory_ber(ebn0 - 1), ebn0 - 1)))
+        if ebn0 == 6:
+            loss = implied_ebn0(ber) - implied_ebn0(ber_of(fixed_point))
+            rows.append(("Integer form at 6 dB, same bursts, BER",
+                         "%.2e (%.2f dB below float)" % (ber_of(fixed_point), loss), "<= 0.1 dB"))
+            code_rms = np.sqrt(np.nanmean(point["code_error"] ** 2))
+            freq_rms = np.sqrt(np.nanmean(point["freq_end"][point["sync"]] ** 2))
+            rows.append(("Loss at 6 dB, DLL code error %.3f chip rms" % code_rms,
+                         "%.3f dB" % pulse_loss(code_rms), "budget"))
+            rows.append(("Loss at 6 dB, carrier %.2f Hz rms at frame end" % freq_rms,
+                         "%.4f dB" % carrier_loss(freq_rms), "budget"))
+            rows.append(("Loss, Farrow at the chip peak, worst", "%.3f dB" % farrow_loss(),
+                         "budget"))
     point = run_point(50, bursts, 7.0, freq_hz=2400.0, ppm=100.0, payload=64)
     ber = ber_of(point)
     rows.append(("BER at 7 dB, +-2.4 kHz, +-100 ppm, %d bits" % point["compared"].sum(),
@@ -729,14 +863,6 @@ def figures(quick=False):
                  "%d / %d / %d symbols" % (np.median(blind), np.percentile(blind, 99), blind.max()),
                  "report"))
 
-    # integer form against float
-    float_point = run_point(80, bursts, 6.0)
-    fixed_point = run_point(80, bursts, 6.0, fixed=True)
-    loss = implied_ebn0(ber_of(float_point)) - implied_ebn0(ber_of(fixed_point))
-    rows.append(("Integer form at 6 dB, BER float / integer",
-                 "%.2e / %.2e (%.2f dB)" % (ber_of(float_point), ber_of(fixed_point), loss),
-                 "<= 0.1 dB"))
-
     # decision PLL at 150 baud
     freqs = np.arange(0.0, 21.0, 1.0)
     held = pll_hold(freqs, 10.0, trials=10 if quick else 50)
@@ -752,8 +878,7 @@ def main():
     parser.add_argument("--quick", action="store_true", help="100 bursts per point")
     args = parser.parse_args()
     if args.figures:
-        for name, value, target in figures(args.quick):
-            print("%-58s %-34s %s" % (name, value, target))
+        figures(args.quick, echo=True)
 
 
 if __name__ == "__main__":
