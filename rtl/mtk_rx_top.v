@@ -2,6 +2,7 @@
 // mtk_rx_top.v : Mintaka-RX 128-channel BPSK burst demodulator
 // ============================================================================
 `include "mtk_defs.vh"
+`include "mtk_ds_defs.vh"
 
 module mtk_rx_top #(
     parameter NUM_CHANNELS = 128
@@ -532,8 +533,16 @@ module mtk_rx_top #(
   // ==========================================================================
   // Registers and interrupts
   // ==========================================================================
+  // The DS map's code table and tracking status are not built here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`MTK_DS_CODE_SEL_W-1:0]    cfg_rd_code;
+  wire [`MTK_DS_CHIPS-1:0]         code_search_chips;
+  wire [`MTK_DS_CHIPS-1:0]         code_track_chips;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   mtk_regs #(
-      .NUM_CHANNELS(N)
+      .NUM_CHANNELS(N),
+      .DS_MAP      (0)
   ) u_regs (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -555,6 +564,7 @@ module mtk_rx_top #(
       .cfg_rd_sq_level      (cfg_rd_sq_level),
       .cfg_rd_sync_err      (cfg_rd_sync_err),
       .cfg_rd_dot_run       (cfg_rd_dot_run),
+      .cfg_rd_code          (cfg_rd_code),
       .cfg_wr_valid         (cfg_wr_valid),
       .cfg_wr_channel       (cfg_wr_channel),
       .cfg_wr_enable        (cfg_wr_enable),
@@ -571,6 +581,15 @@ module mtk_rx_top #(
       .st_squelch           (st_squelch),
       .st_rssi              (st_rssi),
       .st_freq              (st_freq),
+      .code_search_sel      (4'd0),
+      .code_track_sel       (4'd0),
+      .code_search_chips    (code_search_chips),
+      .code_track_chips     (code_track_chips),
+      .ts_valid             (1'b0),
+      .ts_channel           (7'd0),
+      .ts_state             (2'd0),
+      .ts_phase             (16'd0),
+      .ts_nosync            (1'b0),
       .in_ovr_valid         (in_ovr_valid),
       .in_ovr_channel       (in_ovr_channel),
       .page_ovr_valid       (page_ovr_valid),
