@@ -136,7 +136,8 @@ module mtk_ds_top #(
   );
 
   mtk_ctx_engine #(
-      .NUM_CHANNELS(N)
+      .NUM_CHANNELS   (N),
+      .CLEAR_AT_COMMIT(1)
   ) u_ctx_engine (
       .clk               (clk),
       .rst_n             (rst_n),
