@@ -161,6 +161,11 @@ class TrackUnit:
     def lock_report(self, channel, value):
         self.lock[channel] = value
 
+    # rst_n clears the flags and leaves the rows, which the next clear resets
+    def reset(self):
+        self.pending = [0] * len(self.pending)
+        self.lock = [0] * len(self.lock)
+
     # ------------------------------------------------------------------
     # One beat
     # ------------------------------------------------------------------
@@ -395,7 +400,7 @@ class TrackUnit:
                           sq=int(bool(squelch)), clip=int(bool(clip_any)), freq=freq, rssi=rssi,
                           state=state_after, phase=0 if state_after == SEARCH else t["phase"],
                           nosync=int(bool(reacq and not clear and state_before in (PULL_IN, TRACK))))
-        event = dict(ch=ch, index=tag["idx"] & 15, gen=gen) if raise_event else None
+        event = dict(ch=ch, index=tag["idx"] & 15, gen=gen, sidx=sidx) if raise_event else None
 
         # write-back
         n = dict(t)

@@ -79,10 +79,15 @@ class Channel:
         self.gen = 0
         self.pending_reacq = None
         self.track = 0
+        self.restart = False
 
 
-def run(channels, schedule, codes, lock_rule, stim_dir):
-    """Drives the model over (cycle, channel index) beats and writes files."""
+def run(channels, schedule, codes, lock_rule, stim_dir, reset=None):
+    """Drives the model over (cycle, channel index) beats and writes files.
+
+    reset (cycle, length) holds rst_n low over those cycles. The beat in
+    flight is lost, the flags clear, and every channel restarts with a clear
+    at its first beat after the reset."""
     unit = ref.TrackUnit(CHANNELS, codes)
     timed = []            # (cycle, order, kind, payload) of inputs
     results, events, history = [], [], []
@@ -96,8 +101,35 @@ def run(channels, schedule, codes, lock_rule, stim_dir):
         pending.append((cycle, order, kind, payload))
 
     beat_number = {c.ch: 0 for c in channels}
+    reset_done = False
     history_rows = {}
+    if reset is not None:
+        timed.append((reset[0], -1, "Z", reset))
     for cycle, index in schedule:
+        if reset is not None and cycle >= reset[0] and not reset_done:
+            reset_done = True
+            pending[:] = [item for item in pending if item[0] < reset[0]]
+            pending.sort()
+            while pending:
+                _, _, kind, payload = pending.pop(0)
+                if kind == "H":
+                    unit.handoff(*payload)
+                elif kind == "L":
+                    unit.lock_report(*payload)
+            timed[:] = [item for item in timed
+                        if item[2] not in "HL" or item[0] < reset[0]]
+            lost = [item for item in timed if item[2] == "B" and reset[0] - 16 < item[0] < reset[0]]
+            for item in lost:
+                drop = item[3][0]["ch"], item[3][0]["sidx"]
+                results[:] = [r for r in results if (r["ch"], r["sidx"]) != drop]
+                history[:] = [h for h in history if (h["ch"], h["sidx"]) != drop]
+                events[:] = [e for e in events if (e["ch"], e["sidx"]) != drop]
+            for rows_of in history_rows.values():
+                rows_of[:] = [item for item in rows_of if item[0] < reset[0]]
+            unit.reset()
+            for other in channels:
+                other.restart = True
+                other.idx = 0
         chan = channels[index]
         number = beat_number[chan.ch]
         beat_number[chan.ch] += 1
@@ -113,7 +145,8 @@ def run(channels, schedule, codes, lock_rule, stim_dir):
             elif kind == "L":
                 unit.lock_report(*payload)
 
-        clear = number in chan.clears or number == 0
+        clear = number in chan.clears or number == 0 or chan.restart
+        chan.restart = False
         if clear:
             chan.sidx = 0
             chan.gen = (chan.gen + 1) & 15
@@ -194,6 +227,8 @@ def write_files(stim_dir, timed, results, events, history, codes):
             elif kind == "L":
                 ch, value = payload
                 out.write("L %x %x %x 0 0 0 0 0 0 0 0 0 0 0\n" % (cycle, ch, value))
+            elif kind == "Z":
+                out.write("Z %x %x 0 0 0 0 0 0 0 0 0 0 0 0\n" % (cycle, payload[1]))
             else:
                 ch, expect_ok, entry, target = payload
                 out.write("R %x %x %x %x %x 0 0 0 0 0 0 0 0 0\n" % (
@@ -313,6 +348,37 @@ def scenario(name, rng, stim_dir):
             schedule.append((64 + 2 * SLOT * k + SLOT, 1))
         results, events, _ = run([first, second], schedule, codes, lock_track, stim_dir)
         assert any(r["ch"] == 5 and r["nosync"] for r in results), "REACQ in pull-in not counted"
+    elif name == "reset":
+        # rst_n in the middle of a beat of a tracked burst, a clear of each
+        # channel in the first cycle after it, and a new handoff of the burst
+        beats = 40 * SYMBOL
+        burst_ch, _ = burst_channel(0, 4, codes[4], np.random.default_rng(41), beats, 700.4, 2)
+        noise = Channel(5, 2, burst(beats, chips_of(codes[2]), [], 0, 0, 0,
+                                    np.random.default_rng(42), 0.0, True), {})
+        stop = 18 * SYMBOL
+        schedule = []
+        for k in range(stop):
+            schedule.append((64 + 2 * SLOT * k, 0))
+            if k < stop - 1:
+                schedule.append((64 + 2 * SLOT * k + SLOT, 1))
+        reset_cycle = 64 + 2 * SLOT * (stop - 1) + 5
+        restart = reset_cycle + 3
+        for k in range(beats - stop):
+            schedule.append((restart + 2 * SLOT * k, 0))
+            schedule.append((restart + 2 * SLOT * k + SLOT, 1))
+        # beat stop - 1 of the burst channel is lost, beat stop clears
+        first = stop
+        chip63 = 700 + 252 + SYMBOL * 22
+        t = (chip63 - first) // 2
+        burst_ch.handoffs[first + 2 * t + 2] = (t % 128, 0)
+        results, events, _ = run([burst_ch, noise], schedule, codes, lock_track, stim_dir,
+                                 reset=(reset_cycle, 3))
+        mine = [r for r in results if r["ch"] == 0]
+        clears = [k for k, r in enumerate(mine) if r["sidx"] == 0]
+        assert len(clears) == 2, "no clear after the reset"
+        before = [r["state"] for r in mine[:clears[1]]]
+        after = [r["state"] for r in mine[clears[1]:]]
+        assert ref.TRACK in before and ref.TRACK in after, "burst not tracked around the reset"
     elif name == "two_channels":
         beats = 40 * SYMBOL
         one, data_one = burst_channel(0, 4, codes[4], np.random.default_rng(21), beats, 700.4, 2,

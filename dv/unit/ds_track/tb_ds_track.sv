@@ -277,6 +277,7 @@ module tb_ds_track #(
     bit [63:0] cycle;
     bit [63:0] now;
     bit [31:0] f[13];
+    int reset_left;
     if (!$value$plusargs("stim_dir=%s", stim_dir)) stim_dir = ".";
     read_expected();
     rst_n          = 1'b0;
@@ -299,6 +300,7 @@ module tb_ds_track #(
     rst_n <= 1'b1;
     @(posedge clk);
     now = 0;
+    reset_left = 0;
     handle = $fopen({stim_dir, "/stim.txt"}, "r");
     if (handle == 0) $fatal(1, "tb_ds_track: no stim.txt in %s", stim_dir);
     while ($fscanf(handle, "%c %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n", kind, cycle, f[0],
@@ -311,6 +313,10 @@ module tb_ds_track #(
         lock_valid <= 1'b0;
         fll_rd_en  <= 1'b0;
         read_due_reg <= fll_rd_en;
+        if (reset_left > 0) begin
+          reset_left--;
+          if (reset_left == 0) rst_n <= 1'b1;
+        end
         now++;
       end
       case (kind)
@@ -343,6 +349,10 @@ module tb_ds_track #(
           ho_tag[`MTK_TAG_GEN] <= f[2][3:0];
           ho_phase             <= f[3][6:0];
           ho_bin               <= f[4][6:0];
+        end
+        "Z": begin
+          rst_n      <= 1'b0;
+          reset_left = f[0];
         end
         "L": begin
           lock_valid   <= 1'b1;
