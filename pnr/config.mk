@@ -12,7 +12,7 @@ SRAM_DIR             := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 export PLATFORM               = ihp-sg13g2
 export DESIGN_NAME            = mtk_rx_top
 export DESIGN_NICKNAME        = mtk_rx_top
-export SDC_FILE               = $(PROJECT_DIR)/syn/mtk_rx_top.sdc
+export SDC_FILE               = $(PROJECT_DIR)/syn/mtk_top.sdc
 export ABC_CLOCK_PERIOD_IN_PS = 12716
 
 # The netlist comes from the synthesis step beside the flow
