@@ -29,7 +29,7 @@ set_thread_count $threads
 set_design_rules -same_polarity
 set_tie_cells -high {sg13g2_tiehi L_HI} -low {sg13g2_tielo L_LO}
 set_dont_use {sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2}
-read_sdc syn/mtk_rx_top.sdc
+read_sdc syn/mtk_top.sdc
 
 # Netlist with the stage hints of the equivalence check
 file mkdir $out_dir/stages

@@ -1,10 +1,11 @@
 # ============================================================================
-# synth.tcl : synthesis and timing of mtk_rx_top at the slow corner
+# synth.tcl : synthesis and timing of a top at the slow corner
 # ============================================================================
-# Usage: gatesyn tools/synth.tcl OUTDIR [NUM_CHANNELS]
+# Usage: gatesyn tools/synth.tcl OUTDIR [NUM_CHANNELS] [TOP]
 
 set out_dir [lindex $argv 0]
 set channels [expr {[llength $argv] > 1 ? [lindex $argv 1] : 128}]
+set top [expr {[llength $argv] > 2 ? [lindex $argv 2] : "mtk_rx_top"}]
 set pdk $::env(PDK_ROOT)/ihp-sg13g2/libs.ref
 
 # ----------------------------------------------------------------------------
@@ -142,7 +143,7 @@ read_lef -tech $pdk/sg13g2_stdcell/lef/sg13g2_tech.lef
 # Design
 # ----------------------------------------------------------------------------
 set sources [list]
-set list_file [open rtl/mtk_rx_top.f]
+set list_file [open rtl/$top.f]
 foreach line [split [read $list_file] "\n"] {
   set line [string trim $line]
   if {$line ne "" && ![string match "+*" $line] && ![string match "#*" $line]} {
@@ -150,7 +151,7 @@ foreach line [split [read $list_file] "\n"] {
   }
 }
 close $list_file
-read_rtl -top mtk_rx_top -include rtl -parameter NUM_CHANNELS=$channels \
+read_rtl -top $top -include rtl -parameter NUM_CHANNELS=$channels \
   -empty_blackboxes dv/models/macros_blackbox.v {*}$sources
 set_thread_count 8
 set_design_rules -same_polarity
@@ -158,7 +159,7 @@ set_design_rules -same_polarity
 # Modules stay apart in the netlist for the per-unit counts, but logic is
 # still optimised across their borders.
 set_keep_hierarchy -all -across
-read_sdc syn/mtk_rx_top.sdc
+read_sdc syn/mtk_top.sdc
 
 # The netlist is built for 80 % of the period, because at the full period
 # the build counts on the layout's repair and leaves ripple adders up to 2 ns
@@ -172,7 +173,7 @@ synthesize -effort medium
 # Reports
 # ----------------------------------------------------------------------------
 file mkdir $out_dir
-set netlist $out_dir/mtk_rx_top_$channels.v
+set netlist $out_dir/${top}_$channels.v
 write_netlist $netlist
 report_cell_usage > $out_dir/cells_$channels.txt
 report_design_area > $out_dir/area_$channels.txt
@@ -182,5 +183,5 @@ report_checks -path_count 1000000 -format end > $endpoints
 report_results > $out_dir/results_$channels.txt
 
 set units_file [open $out_dir/units_$channels.txt w]
-puts $units_file [report_units $netlist $endpoints mtk_rx_top]
+puts $units_file [report_units $netlist $endpoints $top]
 close $units_file
