@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, test, elaboration, synthesis and layout of Mintaka-RX
+# Makefile : lint, test, elaboration, synthesis and layout of Mintaka
 # ============================================================================
 
 TOP            := mtk_rx_top
@@ -15,7 +15,7 @@ UNIT_LISTS     := $(sort $(wildcard dv/unit/*/tests.list))
 TOP_LISTS      := $(wildcard dv/top/tests.list)
 
 .PHONY: ci all lint lint-verilator mutants mutants-draw lint-slang test test-unit test-top elab \
-        formal synth pnr pnr-synth pnr-layout pnr-equiv gate-sim coverage mutants \
+        formal synth synth-rx synth-ds pnr pnr-synth pnr-layout pnr-equiv gate-sim coverage mutants \
         demod-model ds-model slip-model clean
 
 all: lint test elab
@@ -111,9 +111,15 @@ slip-model:
 # ----------------------------------------------------------------------------
 # Synthesis of the full-size design
 # ----------------------------------------------------------------------------
-synth:
+synth: synth-rx synth-ds
+
+synth-rx:
 	mkdir -p $(BUILD)/synth
-	$(SYNTH_CMD) $(BUILD)/synth
+	$(SYNTH_CMD) $(BUILD)/synth 128 $(TOP)
+
+synth-ds:
+	mkdir -p $(BUILD)/synth-ds
+	$(SYNTH_CMD) $(BUILD)/synth-ds 128 mtk_ds_top
 
 # ----------------------------------------------------------------------------
 # Layout, equivalence and gate-level simulation at PNR_CHANNELS
@@ -130,7 +136,7 @@ pnr-synth:
 	mkdir -p $(PNR_BUILD)/synth $(PNR_BUILD)/src/dv/models $(PNR_BUILD)/src/syn
 	cp -r rtl $(PNR_BUILD)/src/rtl
 	cp dv/models/macros_blackbox.v $(PNR_BUILD)/src/dv/models/
-	cp syn/mtk_rx_top.sdc $(PNR_BUILD)/src/syn/
+	cp syn/mtk_top.sdc $(PNR_BUILD)/src/syn/
 	$(PNR_SYNTH_CMD)
 
 pnr-layout:
