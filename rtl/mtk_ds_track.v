@@ -40,11 +40,11 @@ module mtk_ds_track #(
     output wire                            ev_valid,
     output wire [           `MTK_CH_W-1:0] ev_channel,
     output wire [           `MTK_EV_W-1:0] ev_code,
-    output wire [     `MTK_EVENT_TGT_W-1:0] ev_index,
+    output wire [    `MTK_EVENT_TGT_W-1:0] ev_index,
     output wire [          `MTK_GEN_W-1:0] ev_gen,
     output wire                            ts_valid,
     output wire [           `MTK_CH_W-1:0] ts_channel,
-    output wire [      `MTK_DS_STATE_W-1:0] ts_state,
+    output wire [     `MTK_DS_STATE_W-1:0] ts_state,
     output wire [`MTK_DS_CODE_PHASE_W-1:0] ts_phase,
     output wire                            ts_nosync
 );
@@ -268,9 +268,9 @@ module mtk_ds_track #(
   // Banks
   // ==========================================================================
   wire [TRACK_W-1:0] track_rd_data;
-  wire [CORR_W-1:0] corr_rd_data;
-  reg [TRACK_W-1:0] track_wr_data;
-  reg [CORR_W-1:0] corr_wr_data;
+  wire [ CORR_W-1:0] corr_rd_data;
+  reg  [TRACK_W-1:0] track_wr_data;
+  reg  [ CORR_W-1:0] corr_wr_data;
 
   mtk_ctx_bank #(
       .DEPTH (NUM_CHANNELS),
@@ -320,9 +320,9 @@ module mtk_ds_track #(
         track_reg <= {TRACK_W{1'b0}};
         corr_reg  <= {CORR_W{1'b0}};
       end else if (reacquire) begin
-        track_reg                          <= {TRACK_W{1'b0}};
-        track_reg[T_PREV0+:2*ENTRY_W]      <= track_rd_data[T_PREV0+:2*ENTRY_W];
-        corr_reg                           <= corr_rd_data;
+        track_reg                     <= {TRACK_W{1'b0}};
+        track_reg[T_PREV0+:2*ENTRY_W] <= track_rd_data[T_PREV0+:2*ENTRY_W];
+        corr_reg                      <= corr_rd_data;
       end else begin
         track_reg <= track_rd_data;
         corr_reg  <= corr_rd_data;
@@ -649,8 +649,7 @@ module mtk_ds_track #(
   // ==========================================================================
   // Result of the beat
   // ==========================================================================
-  wire idle_strobe = (state_after == `MTK_DS_ST_SEARCH) &&
-      (sample_index[7:0] == `MTK_DS_IDLE_SIDX);
+  wire idle_strobe = (state_after == `MTK_DS_ST_SEARCH) && (sample_index[7:0] == `MTK_DS_IDLE_SIDX);
   wire symbol_out = work && !restart;
   wire result = restart || idle_strobe || symbol_out;
   wire settle = symbol_out && (pulling || settle_first);
@@ -673,29 +672,29 @@ module mtk_ds_track #(
   end
 
   always @(*) begin
-    track_wr_data                         = track_reg;
-    track_wr_data[T_STATE+:ST_W]          = state_after;
-    track_wr_data[T_GONE]                 = gone || raise;
-    track_wr_data[T_OPEN]                 = open_next;
-    track_wr_data[T_CLOSE]                = close_next;
-    track_wr_data[T_FRESH]                = take_reg || (fresh && !work);
-    track_wr_data[T_SETTLE]               = enter_track || (settle_first && !work);
-    track_wr_data[T_WAS_LOCK]             = !enter_track && was_lock_next;
-    track_wr_data[T_CLIP]                 = clip_any && !result;
-    track_wr_data[T_COUNT+:COUNT_W]       = count_next;
-    track_wr_data[T_FRAC+:NCO_W]          = frac_next;
-    track_wr_data[T_RATE+:RATE_W]         = take_reg ? {RATE_W{1'b0}} : rate_next;
-    track_wr_data[T_PULL+:PULL_W]         = take_reg ? {PULL_W{1'b0}} : pull_next;
-    track_wr_data[T_BELOW+:BELOW_W]       = (take_reg || enter_track) ? {BELOW_W{1'b0}} : below_next;
-    track_wr_data[T_PHASE+:PHASE_W]       = phase_new;
-    track_wr_data[T_PREV0+:ENTRY_W]       = entry;
-    track_wr_data[T_PREV1+:ENTRY_W]       = prev0;
-    track_wr_data[T_FLOOR+:FLOOR_W]       = work ? floor_next : track_reg[T_FLOOR+:FLOOR_W];
-    track_wr_data[T_ARMS+:ARMS_W]         = work ? arms_next : track_reg[T_ARMS+:ARMS_W];
-    track_wr_data[T_THETA+:THETA_W]       = take_reg ? {THETA_W{1'b0}} : theta_next;
-    track_wr_data[T_RING+:RING*PROMPT_W]  = ring_new;
-    track_wr_data[T_FLL]                  = work && !pulling;
-    track_wr_data[T_EST+:EST_W]           = take_reg ? {EST_W{1'b0}} : est_next;
+    track_wr_data                        = track_reg;
+    track_wr_data[T_STATE+:ST_W]         = state_after;
+    track_wr_data[T_GONE]                = gone || raise;
+    track_wr_data[T_OPEN]                = open_next;
+    track_wr_data[T_CLOSE]               = close_next;
+    track_wr_data[T_FRESH]               = take_reg || (fresh && !work);
+    track_wr_data[T_SETTLE]              = enter_track || (settle_first && !work);
+    track_wr_data[T_WAS_LOCK]            = !enter_track && was_lock_next;
+    track_wr_data[T_CLIP]                = clip_any && !result;
+    track_wr_data[T_COUNT+:COUNT_W]      = count_next;
+    track_wr_data[T_FRAC+:NCO_W]         = frac_next;
+    track_wr_data[T_RATE+:RATE_W]        = take_reg ? {RATE_W{1'b0}} : rate_next;
+    track_wr_data[T_PULL+:PULL_W]        = take_reg ? {PULL_W{1'b0}} : pull_next;
+    track_wr_data[T_BELOW+:BELOW_W]      = (take_reg || enter_track) ? {BELOW_W{1'b0}} : below_next;
+    track_wr_data[T_PHASE+:PHASE_W]      = phase_new;
+    track_wr_data[T_PREV0+:ENTRY_W]      = entry;
+    track_wr_data[T_PREV1+:ENTRY_W]      = prev0;
+    track_wr_data[T_FLOOR+:FLOOR_W]      = work ? floor_next : track_reg[T_FLOOR+:FLOOR_W];
+    track_wr_data[T_ARMS+:ARMS_W]        = work ? arms_next : track_reg[T_ARMS+:ARMS_W];
+    track_wr_data[T_THETA+:THETA_W]      = take_reg ? {THETA_W{1'b0}} : theta_next;
+    track_wr_data[T_RING+:RING*PROMPT_W] = ring_new;
+    track_wr_data[T_FLL]                 = work && !pulling;
+    track_wr_data[T_EST+:EST_W]          = take_reg ? {EST_W{1'b0}} : est_next;
     if (enter_track) begin
       track_wr_data[T_EST+:4] = 4'd1;
     end
@@ -705,16 +704,16 @@ module mtk_ds_track #(
   end
 
   always @(*) begin
-    corr_wr_data                         = corr_reg;
-    corr_wr_data[C_HIST+0*X_W+:X_W]      = mf_i_reg;
-    corr_wr_data[C_HIST+1*X_W+:X_W]      = mf_q_reg;
-    corr_wr_data[C_HIST+2*X_W+:2*X_W]    = corr_reg[C_HIST+0*X_W+:2*X_W];
-    corr_wr_data[C_HIST+4*X_W+:2*X_W]    = corr_reg[C_HIST+2*X_W+:2*X_W];
-    corr_wr_data[C_SUMS+:SUMS_W]         = sums_next;
-    corr_wr_data[C_HALF_SUMS+:SUMS_W]    = sums_half_next;
-    corr_wr_data[C_ENERGY+:ENERGY_W]     = energy_next;
-    corr_wr_data[C_HALF+:Y_W]            = half_i_next;
-    corr_wr_data[C_HALF+Y_W+:Y_W]        = half_q_next;
+    corr_wr_data                      = corr_reg;
+    corr_wr_data[C_HIST+0*X_W+:X_W]   = mf_i_reg;
+    corr_wr_data[C_HIST+1*X_W+:X_W]   = mf_q_reg;
+    corr_wr_data[C_HIST+2*X_W+:2*X_W] = corr_reg[C_HIST+0*X_W+:2*X_W];
+    corr_wr_data[C_HIST+4*X_W+:2*X_W] = corr_reg[C_HIST+2*X_W+:2*X_W];
+    corr_wr_data[C_SUMS+:SUMS_W]      = sums_next;
+    corr_wr_data[C_HALF_SUMS+:SUMS_W] = sums_half_next;
+    corr_wr_data[C_ENERGY+:ENERGY_W]  = energy_next;
+    corr_wr_data[C_HALF+:Y_W]         = half_i_next;
+    corr_wr_data[C_HALF+Y_W+:Y_W]     = half_q_next;
   end
 
   // ==========================================================================
@@ -741,10 +740,10 @@ module mtk_ds_track #(
 
   always @(posedge clk) begin
     if (stage[WRITE_STAGE]) begin
-      side_reg      <= {settle, freq_reg, clip_any, squelch, rssi_reg};
-      m_i_reg       <= symbol_out ? symbol_i : {Y_W{1'b0}};
-      m_q_reg       <= symbol_out ? symbol_q : {Y_W{1'b0}};
-      ts_state_reg  <= state_after;
+      side_reg <= {settle, freq_reg, clip_any, squelch, rssi_reg};
+      m_i_reg <= symbol_out ? symbol_i : {Y_W{1'b0}};
+      m_q_reg <= symbol_out ? symbol_q : {Y_W{1'b0}};
+      ts_state_reg <= state_after;
       ts_phase_reg  <= (state_after == `MTK_DS_ST_SEARCH) ? {PHASE_W{1'b0}} :
           track_reg[T_PHASE+:PHASE_W];
       ts_nosync_reg <= reacquire && !clear && ((state_before_reg == `MTK_DS_ST_PULL_IN) ||

@@ -4,44 +4,44 @@
 `include "mtk_ds_defs.vh"
 
 module mtk_ds_track_corr (
-    input  wire                       clk,
-    input  wire [               16:0] stage,
-    input  wire                       active,
-    input  wire                       place,
-    input  wire [                7:0] place_count,
-    input  wire [               25:0] place_frac,
-    input  wire [                7:0] count,
-    input  wire [               25:0] frac,
-    input  wire [               11:0] rate,
-    input  wire                       open,
-    input  wire                       close,
-    input  wire [ `MTK_DS_CHIPS-1:0]  chips,
-    input  wire [  `MTK_FILT_W-1:0]   x0_i,
-    input  wire [  `MTK_FILT_W-1:0]   x0_q,
-    input  wire [  `MTK_FILT_W-1:0]   x1_i,
-    input  wire [  `MTK_FILT_W-1:0]   x1_q,
-    input  wire [  `MTK_FILT_W-1:0]   x2_i,
-    input  wire [  `MTK_FILT_W-1:0]   x2_q,
-    input  wire [  `MTK_FILT_W-1:0]   x3_i,
-    input  wire [  `MTK_FILT_W-1:0]   x3_q,
-    input  wire [               87:0] sums,
-    input  wire [               87:0] sums_half,
-    input  wire [               27:0] energy,
-    input  wire [   `MTK_SYM_W-1:0]   half_i,
-    input  wire [   `MTK_SYM_W-1:0]   half_q,
-    input  wire [                7:0] sample_low,
-    input  wire [               25:0] dll_step,
-    output wire [                7:0] count_next,
-    output wire [               25:0] frac_next,
-    output wire                       open_next,
-    output wire                       close_next,
-    output wire [               87:0] sums_next,
-    output wire [               87:0] sums_half_next,
-    output wire [               27:0] energy_next,
-    output wire [   `MTK_SYM_W-1:0]   half_i_next,
-    output wire [   `MTK_SYM_W-1:0]   half_q_next,
-    output wire                       phase_load,
-    output wire [               15:0] phase_next
+    input  wire                     clk,
+    input  wire [             16:0] stage,
+    input  wire                     active,
+    input  wire                     place,
+    input  wire [              7:0] place_count,
+    input  wire [             25:0] place_frac,
+    input  wire [              7:0] count,
+    input  wire [             25:0] frac,
+    input  wire [             11:0] rate,
+    input  wire                     open,
+    input  wire                     close,
+    input  wire [`MTK_DS_CHIPS-1:0] chips,
+    input  wire [  `MTK_FILT_W-1:0] x0_i,
+    input  wire [  `MTK_FILT_W-1:0] x0_q,
+    input  wire [  `MTK_FILT_W-1:0] x1_i,
+    input  wire [  `MTK_FILT_W-1:0] x1_q,
+    input  wire [  `MTK_FILT_W-1:0] x2_i,
+    input  wire [  `MTK_FILT_W-1:0] x2_q,
+    input  wire [  `MTK_FILT_W-1:0] x3_i,
+    input  wire [  `MTK_FILT_W-1:0] x3_q,
+    input  wire [             87:0] sums,
+    input  wire [             87:0] sums_half,
+    input  wire [             27:0] energy,
+    input  wire [   `MTK_SYM_W-1:0] half_i,
+    input  wire [   `MTK_SYM_W-1:0] half_q,
+    input  wire [              7:0] sample_low,
+    input  wire [             25:0] dll_step,
+    output wire [              7:0] count_next,
+    output wire [             25:0] frac_next,
+    output wire                     open_next,
+    output wire                     close_next,
+    output wire [             87:0] sums_next,
+    output wire [             87:0] sums_half_next,
+    output wire [             27:0] energy_next,
+    output wire [   `MTK_SYM_W-1:0] half_i_next,
+    output wire [   `MTK_SYM_W-1:0] half_q_next,
+    output wire                     phase_load,
+    output wire [             15:0] phase_next
 );
 
   // ==========================================================================
@@ -72,18 +72,20 @@ module mtk_ds_track_corr (
   // ==========================================================================
   // The step is half a half-chip per beat plus the code rate. A carry marks
   // a due point, which the NCO passed 2 x excess beats before this beat.
-  wire signed [NCO_W-1:0] step = $signed(STEP_NOMINAL) + {{(NCO_W - RATE_W) {rate[RATE_W-1]}}, rate};
+  wire signed [NCO_W-1:0] step = $signed(
+      STEP_NOMINAL
+  ) + {{(NCO_W - RATE_W) {rate[RATE_W-1]}}, rate};
   wire signed [NCO_W-1:0] advanced = $signed(frac) + step;
-  wire                    carry = active && !place && (advanced >= $signed(WRAP));
-  wire        [NCO_W-1:0] excess = advanced - WRAP;
-  wire                    lag_full = (excess[NCO_W-1:FRAC_W-1] != {(NCO_W - FRAC_W + 1) {1'b0}});
-  wire        [LAG_W-1:0] lag = lag_full ? LAG_ONE : {2'b00, excess[FRAC_W-2:LAG_DROP]};
+  wire carry = active && !place && (advanced >= $signed(WRAP));
+  wire [NCO_W-1:0] excess = advanced - WRAP;
+  wire lag_full = (excess[NCO_W-1:FRAC_W-1] != {(NCO_W - FRAC_W + 1) {1'b0}});
+  wire [LAG_W-1:0] lag = lag_full ? LAG_ONE : {2'b00, excess[FRAC_W-2:LAG_DROP]};
 
-  reg                     due_reg;
-  reg         [COUNT_W-1:0] index_reg;
-  reg         [NCO_W-1:0] frac_step_reg;
-  reg         [COUNT_W-1:0] count_step_reg;
-  reg         [LAG_W-PHASE_DROP-1:0] lag_reg;
+  reg due_reg;
+  reg [COUNT_W-1:0] index_reg;
+  reg [NCO_W-1:0] frac_step_reg;
+  reg [COUNT_W-1:0] count_step_reg;
+  reg [LAG_W-PHASE_DROP-1:0] lag_reg;
 
   always @(posedge clk) begin
     if (stage[NCO_STAGE]) begin

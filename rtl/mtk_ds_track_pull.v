@@ -144,7 +144,7 @@ module mtk_ds_track_pull (
   wire [TURNS_W-1:0] turns4 = field1[TURNS_W-1:0];
   wire [TURNS_W+3:0] turns_wide = {{4{turns4[TURNS_W-1]}}, turns4};
   wire [TURNS_W+3:0] spin_start = (turns_wide <<< 3) - turns_wide;
-  reg [TURNS_W+3:0] spin_reg;
+  reg  [TURNS_W+3:0] spin_reg;
   wire [TURNS_W+3:0] spin = stage[2] ? spin_start : spin_reg;
 
   always @(posedge clk) begin
@@ -171,9 +171,9 @@ module mtk_ds_track_pull (
 
   wire [SIN_W-1:0] sin_word = spin_index[9] ? -{1'b0, sin_value} : {1'b0, sin_value};
   wire [SIN_W-1:0] cos_word = spin_cos_index[9] ? -{1'b0, cos_value} : {1'b0, cos_value};
-  wire [V_W-1:0] sin_wide = {{(V_W - SIN_W) {sin_word[SIN_W-1]}}, sin_word};
-  wire [V_W-1:0] cos_wide = {{(V_W - SIN_W) {cos_word[SIN_W-1]}}, cos_word};
-  wire [P_W-1:0] spun = prompt(issue[2:0]);
+  wire [  V_W-1:0] sin_wide = {{(V_W - SIN_W) {sin_word[SIN_W-1]}}, sin_word};
+  wire [  V_W-1:0] cos_wide = {{(V_W - SIN_W) {cos_word[SIN_W-1]}}, cos_word};
+  wire [  P_W-1:0] spun = prompt(issue[2:0]);
 
   // ==========================================================================
   // Lane operands
@@ -276,7 +276,7 @@ module mtk_ds_track_pull (
   assign lend_z = at_angle1 ? {field1, field0} : at_theta ? {field3, field2} : {field3, field2};
 
   wire [ANGLE_W-1:0] angle = engine_state[ENGINE_W-1-:ANGLE_W];
-  reg [ANGLE_W-1:0] angle_reg;
+  reg  [ANGLE_W-1:0] angle_reg;
 
   always @(posedge clk) begin
     if (stage[6]) begin
@@ -297,7 +297,7 @@ module mtk_ds_track_pull (
   wire [TURNS_W-1:0] wrap_diff = (a1_wide <<< 2) - a4_wide + (23'd1 <<< (ANGLE_W - 1));
   /* verilator lint_on UNUSEDSIGNAL */
   wire [TURNS_W-1:0] whole = {wrap_diff[TURNS_W-1:ANGLE_W], {ANGLE_W{1'b0}}};
-  reg [TURNS_W-1:0] turns4_reg;
+  reg  [TURNS_W-1:0] turns4_reg;
 
   always @(posedge clk) begin
     if (stage[11]) begin
@@ -307,8 +307,9 @@ module mtk_ds_track_pull (
 
   wire [TURNS_W-1:0] entry_round = turns4_reg + (23'd1 <<< (ENTRY_SHIFT - 1));
   assign entry_valid = at_turns;
-  assign entry = {{(ENTRY_W - TURNS_W + ENTRY_SHIFT) {entry_round[TURNS_W-1]}},
-                  entry_round[TURNS_W-1:ENTRY_SHIFT]};
+  assign entry = {
+    {(ENTRY_W - TURNS_W + ENTRY_SHIFT) {entry_round[TURNS_W-1]}}, entry_round[TURNS_W-1:ENTRY_SHIFT]
+  };
 
   // ==========================================================================
   // Phase of the window and its value at the load

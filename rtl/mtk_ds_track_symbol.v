@@ -4,55 +4,55 @@
 `include "mtk_ds_defs.vh"
 
 module mtk_ds_track_symbol (
-    input  wire                         clk,
-    input  wire [                 16:0] stage,
-    input  wire                         work,
-    input  wire                         pulling,
-    input  wire                         tracking,
-    input  wire                         fresh,
-    input  wire [                 87:0] sums,
-    input  wire [                 87:0] sums_half,
-    input  wire [                 27:0] energy,
-    input  wire [                 27:0] floor,
-    input  wire [                 95:0] arms,
-    input  wire [                  2:0] below,
-    input  wire [                  4:0] pull,
-    input  wire [                 11:0] rate,
-    input  wire                         was_lock,
-    input  wire                         lock,
-    input  wire [                  9:0] theta,
-    input  wire                         rotate,
-    input  wire                         fll_resume,
-    input  wire [                 54:0] fll_state,
+    input  wire                      clk,
+    input  wire [              16:0] stage,
+    input  wire                      work,
+    input  wire                      pulling,
+    input  wire                      tracking,
+    input  wire                      fresh,
+    input  wire [              87:0] sums,
+    input  wire [              87:0] sums_half,
+    input  wire [              27:0] energy,
+    input  wire [              27:0] floor,
+    input  wire [              95:0] arms,
+    input  wire [               2:0] below,
+    input  wire [               4:0] pull,
+    input  wire [              11:0] rate,
+    input  wire                      was_lock,
+    input  wire                      lock,
+    input  wire [               9:0] theta,
+    input  wire                      rotate,
+    input  wire                      fll_resume,
+    input  wire [              54:0] fll_state,
     // Lanes and angle engine lent to the pull-in estimate
-    input  wire                         lend,
-    input  wire [                 63:0] lend_a,
-    input  wire [                 63:0] lend_b,
-    output wire [                127:0] lane_p,
-    input  wire [                 71:0] lend_z,
-    input  wire                         lend_norm,
-    input  wire                         lend_scale,
-    input  wire                         lend_start,
-    input  wire                         lend_resume,
-    input  wire [                 54:0] lend_resume_state,
-    input  wire                         lend_step,
-    input  wire [                  3:0] lend_index,
-    output wire [                 54:0] engine_state,
-    output wire [                 25:0] dll_step,
-    output wire [                 11:0] rate_next,
-    output wire [                 27:0] floor_next,
-    output wire [                 95:0] arms_next,
-    output wire [                  2:0] below_next,
-    output wire [                  4:0] pull_next,
-    output wire                         was_lock_next,
-    output wire                         store,
-    output wire                         done,
-    output wire                         leave,
-    output wire [                 15:0] prompt_i,
-    output wire [                 15:0] prompt_q,
-    output wire [`MTK_FLL_ERR_W-1:0]    fll_entry,
-    output wire [    `MTK_SYM_W-1:0]    m_i,
-    output wire [    `MTK_SYM_W-1:0]    m_q
+    input  wire                      lend,
+    input  wire [              63:0] lend_a,
+    input  wire [              63:0] lend_b,
+    output wire [             127:0] lane_p,
+    input  wire [              71:0] lend_z,
+    input  wire                      lend_norm,
+    input  wire                      lend_scale,
+    input  wire                      lend_start,
+    input  wire                      lend_resume,
+    input  wire [              54:0] lend_resume_state,
+    input  wire                      lend_step,
+    input  wire [               3:0] lend_index,
+    output wire [              54:0] engine_state,
+    output wire [              25:0] dll_step,
+    output wire [              11:0] rate_next,
+    output wire [              27:0] floor_next,
+    output wire [              95:0] arms_next,
+    output wire [               2:0] below_next,
+    output wire [               4:0] pull_next,
+    output wire                      was_lock_next,
+    output wire                      store,
+    output wire                      done,
+    output wire                      leave,
+    output wire [              15:0] prompt_i,
+    output wire [              15:0] prompt_q,
+    output wire [`MTK_FLL_ERR_W-1:0] fll_entry,
+    output wire [    `MTK_SYM_W-1:0] m_i,
+    output wire [    `MTK_SYM_W-1:0] m_q
 );
 
   // ==========================================================================
@@ -120,16 +120,16 @@ module mtk_ds_track_symbol (
   wire [SUM_W-1:0] late_sum_q = sums_half[3*SUM_W+:SUM_W];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire [V_W-1:0] pv_i = prompt_sum_i[PROMPT_SHIFT+:V_W];
-  wire [V_W-1:0] pv_q = prompt_sum_q[PROMPT_SHIFT+:V_W];
-  wire [V_W-1:0] fv_i = first_sum_i[PROMPT_SHIFT+:V_W];
-  wire [V_W-1:0] fv_q = first_sum_q[PROMPT_SHIFT+:V_W];
-  wire [V_W-1:0] sv_i = second_sum_i[PROMPT_SHIFT+:V_W];
-  wire [V_W-1:0] sv_q = second_sum_q[PROMPT_SHIFT+:V_W];
-  wire [V_W-1:0] ev_i = early_sum_i[PROMPT_SHIFT+:V_W];
-  wire [V_W-1:0] ev_q = early_sum_q[PROMPT_SHIFT+:V_W];
-  wire [V_W-1:0] lv_i = late_sum_i[PROMPT_SHIFT+:V_W];
-  wire [V_W-1:0] lv_q = late_sum_q[PROMPT_SHIFT+:V_W];
+  wire [  V_W-1:0] pv_i = prompt_sum_i[PROMPT_SHIFT+:V_W];
+  wire [  V_W-1:0] pv_q = prompt_sum_q[PROMPT_SHIFT+:V_W];
+  wire [  V_W-1:0] fv_i = first_sum_i[PROMPT_SHIFT+:V_W];
+  wire [  V_W-1:0] fv_q = first_sum_q[PROMPT_SHIFT+:V_W];
+  wire [  V_W-1:0] sv_i = second_sum_i[PROMPT_SHIFT+:V_W];
+  wire [  V_W-1:0] sv_q = second_sum_q[PROMPT_SHIFT+:V_W];
+  wire [  V_W-1:0] ev_i = early_sum_i[PROMPT_SHIFT+:V_W];
+  wire [  V_W-1:0] ev_q = early_sum_q[PROMPT_SHIFT+:V_W];
+  wire [  V_W-1:0] lv_i = late_sum_i[PROMPT_SHIFT+:V_W];
+  wire [  V_W-1:0] lv_q = late_sum_q[PROMPT_SHIFT+:V_W];
 
   assign prompt_i = pv_i;
   assign prompt_q = pv_q;
@@ -138,9 +138,9 @@ module mtk_ds_track_symbol (
   // Rotation by the pull-in phase
   // ==========================================================================
   // Quarter-wave table, entry k = 2047 sin(2 pi (k + 0.5) / 1024)
-  wire [9:0] cos_phase = theta + 10'd256;
-  wire [7:0] sin_addr = theta[8] ? ~theta[7:0] : theta[7:0];
-  wire [7:0] cos_addr = cos_phase[8] ? ~cos_phase[7:0] : cos_phase[7:0];
+  wire [ 9:0] cos_phase = theta + 10'd256;
+  wire [ 7:0] sin_addr = theta[8] ? ~theta[7:0] : theta[7:0];
+  wire [ 7:0] cos_addr = cos_phase[8] ? ~cos_phase[7:0] : cos_phase[7:0];
   wire [10:0] sin_value;
   wire [10:0] cos_value;
 
@@ -185,8 +185,9 @@ module mtk_ds_track_symbol (
         lane_b = {pv_q, pv_i, lv_q, lv_i};
       end else if (stage[ROTATE_STAGE]) begin
         lane_a = {pv_i, pv_q, pv_q, pv_i};
-        lane_b = {extend_sin(sin_word), extend_sin(cos_word), extend_sin(sin_word),
-                  extend_sin(cos_word)};
+        lane_b = {
+          extend_sin(sin_word), extend_sin(cos_word), extend_sin(sin_word), extend_sin(cos_word)
+        };
       end
     end
   end
@@ -223,8 +224,8 @@ module mtk_ds_track_symbol (
   reg [POWER_W-1:0] early_power_reg;
   reg [POWER_W-1:0] prompt_power_reg;
   reg [POWER_W-1:0] late_power_reg;
-  reg [ROT_W-1:0] rot_i_reg;
-  reg [ROT_W-1:0] rot_q_reg;
+  reg [  ROT_W-1:0] rot_i_reg;
+  reg [  ROT_W-1:0] rot_q_reg;
 
   localparam EXT_W = CROSS_W - 2 * V_W;
   wire [CROSS_W-1:0] sum01 = {{EXT_W{p0[2*V_W-1]}}, p0} + {{EXT_W{p1[2*V_W-1]}}, p1};
@@ -323,8 +324,8 @@ module mtk_ds_track_symbol (
   // ==========================================================================
   // The quotient is the numerator times a 3-bit reciprocal table of the
   // denominator's mantissa, shifted by its leading one.
-  reg [NUM_W-1:0] numerator_reg;
-  reg [NUM_W-1:0] denominator_reg;
+  reg  [NUM_W-1:0] numerator_reg;
+  reg  [NUM_W-1:0] denominator_reg;
 
   // Difference and sum are halved
   /* verilator lint_off UNUSEDSIGNAL */
@@ -334,7 +335,7 @@ module mtk_ds_track_symbol (
 
   always @(posedge clk) begin
     if (stage[DIV_STAGE]) begin
-      numerator_reg   <= arm_diff[POWER_W:1];
+      numerator_reg <= arm_diff[POWER_W:1];
       denominator_reg <= (arm_sum[POWER_W:1] == {NUM_W{1'b0}}) ? {{(NUM_W - 1) {1'b0}}, 1'b1} :
           arm_sum[POWER_W:1];
     end
@@ -414,9 +415,15 @@ module mtk_ds_track_symbol (
   wire signed [NCO_W-1:0] error_wide = {{(NCO_W - ERR_W) {error_reg[ERR_W-1]}}, error_reg};
   wire signed [NCO_W-1:0] phase_step = pulling ? error_wide <<< DLL_PHASE_PULL :
       error_wide <<< DLL_PHASE;
-  wire signed [ERR_W-1:0] rate_step = pulling ?
-      ($signed(error_reg) + $signed(16'd2)) >>> DLL_RATE_PULL :
-      ($signed(error_reg) + $signed(16'd16)) >>> DLL_RATE;
+  wire signed [ERR_W-1:0] rate_step = pulling ? ($signed(
+      error_reg
+  ) + $signed(
+      16'd2
+  )) >>> DLL_RATE_PULL : ($signed(
+      error_reg
+  ) + $signed(
+      16'd16
+  )) >>> DLL_RATE;
   wire signed [ERR_W-1:0] rate_sum = {{(ERR_W - RATE_W) {rate[RATE_W-1]}}, rate} + rate_step;
   wire signed [ERR_W-1:0] rate_high = {{(ERR_W - RATE_W - 1) {1'b0}}, RATE_LIMIT};
   wire signed [ERR_W-1:0] rate_low = -rate_high;
@@ -494,8 +501,9 @@ module mtk_ds_track_symbol (
 
   // Rounded to the entry, 2^-4 turn per half symbol
   wire [ANGLE_W-1:0] angle_round = engine_angle + (20'd1 << (FLL_SHIFT - 1));
-  assign fll_entry = {{(ENTRY_W - ANGLE_W + FLL_SHIFT) {angle_round[ANGLE_W-1]}},
-                      angle_round[ANGLE_W-1:FLL_SHIFT]};
+  assign fll_entry = {
+    {(ENTRY_W - ANGLE_W + FLL_SHIFT) {angle_round[ANGLE_W-1]}}, angle_round[ANGLE_W-1:FLL_SHIFT]
+  };
 
   // ==========================================================================
   // Decisions of the symbol
@@ -516,11 +524,11 @@ module mtk_ds_track_symbol (
 
   always @(posedge clk) begin
     if (stage[LOOP_STAGE]) begin
-      below_reg    <= work ? below_count : below;
-      pull_reg     <= (work && pulling) ? pull_count : pull;
+      below_reg <= work ? below_count : below;
+      pull_reg <= (work && pulling) ? pull_count : pull;
       was_lock_reg <= (work && tracking) ? lock : was_lock;
-      store_reg    <= work && pulling && (pull_count > PULL_SKIP);
-      done_reg     <= work && pulling && pull_done;
+      store_reg <= work && pulling && (pull_count > PULL_SKIP);
+      done_reg <= work && pulling && pull_done;
       leave_reg    <= work && ((pulling && (abandon || pull_late)) ||
                                (tracking && (abandon || lost_lock)));
     end

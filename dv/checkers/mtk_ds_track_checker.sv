@@ -4,41 +4,41 @@
 `include "mtk_ds_defs.vh"
 
 module mtk_ds_track_checker (
-    input wire                         clk,
-    input wire                         rst_n,
-    input wire                         s_valid,
-    input wire [    `MTK_DS_TAG_W-1:0] s_tag,
-    input wire                         m_valid,
-    input wire [    `MTK_DS_TAG_W-1:0] m_tag,
-    input wire [      `MTK_SIDE_W-1:0] m_side,
-    input wire [       `MTK_SYM_W-1:0] m_i,
-    input wire [       `MTK_SYM_W-1:0] m_q,
-    input wire                         ev_valid,
-    input wire [        `MTK_CH_W-1:0] ev_channel,
-    input wire [        `MTK_EV_W-1:0] ev_code,
-    input wire [`MTK_EVENT_TGT_W-1:0]  ev_index,
-    input wire [       `MTK_GEN_W-1:0] ev_gen,
-    input wire                         ts_valid,
-    input wire [        `MTK_CH_W-1:0] ts_channel,
-    input wire [  `MTK_DS_STATE_W-1:0] ts_state,
-    input wire                         row_stage,
-    input wire                         write_stage,
-    input wire [    `MTK_DS_TAG_W-1:0] tag,
-    input wire [  `MTK_DS_STATE_W-1:0] state_read,
-    input wire                         pending_read,
-    input wire [      `MTK_DS_HO_W-1:0] ho_row,
-    input wire [  `MTK_DS_STATE_W-1:0] state_after,
-    input wire                         symbol_close,
-    input wire                         track_rd_en,
-    input wire [        `MTK_CH_W-1:0] track_rd_addr,
-    input wire                         track_wr_en,
-    input wire [        `MTK_CH_W-1:0] track_wr_addr,
-    input wire                         corr_wr_en,
-    input wire [        `MTK_CH_W-1:0] corr_wr_addr,
-    input wire                         hist_wr_en,
-    input wire [        `MTK_CH_W-1:0] hist_wr_addr,
-    input wire                         fll_rd_en,
-    input wire [        `MTK_CH_W-1:0] fll_rd_channel
+    input wire                        clk,
+    input wire                        rst_n,
+    input wire                        s_valid,
+    input wire [   `MTK_DS_TAG_W-1:0] s_tag,
+    input wire                        m_valid,
+    input wire [   `MTK_DS_TAG_W-1:0] m_tag,
+    input wire [     `MTK_SIDE_W-1:0] m_side,
+    input wire [      `MTK_SYM_W-1:0] m_i,
+    input wire [      `MTK_SYM_W-1:0] m_q,
+    input wire                        ev_valid,
+    input wire [       `MTK_CH_W-1:0] ev_channel,
+    input wire [       `MTK_EV_W-1:0] ev_code,
+    input wire [`MTK_EVENT_TGT_W-1:0] ev_index,
+    input wire [      `MTK_GEN_W-1:0] ev_gen,
+    input wire                        ts_valid,
+    input wire [       `MTK_CH_W-1:0] ts_channel,
+    input wire [ `MTK_DS_STATE_W-1:0] ts_state,
+    input wire                        row_stage,
+    input wire                        write_stage,
+    input wire [   `MTK_DS_TAG_W-1:0] tag,
+    input wire [ `MTK_DS_STATE_W-1:0] state_read,
+    input wire                        pending_read,
+    input wire [    `MTK_DS_HO_W-1:0] ho_row,
+    input wire [ `MTK_DS_STATE_W-1:0] state_after,
+    input wire                        symbol_close,
+    input wire                        track_rd_en,
+    input wire [       `MTK_CH_W-1:0] track_rd_addr,
+    input wire                        track_wr_en,
+    input wire [       `MTK_CH_W-1:0] track_wr_addr,
+    input wire                        corr_wr_en,
+    input wire [       `MTK_CH_W-1:0] corr_wr_addr,
+    input wire                        hist_wr_en,
+    input wire [       `MTK_CH_W-1:0] hist_wr_addr,
+    input wire                        fll_rd_en,
+    input wire [       `MTK_CH_W-1:0] fll_rd_channel
 );
 
   localparam LATENCY = 16;
@@ -66,8 +66,11 @@ module mtk_ds_track_checker (
   else $error("mtk_ds_track: tag not handed on at %0t", $time);
 
   a_known_output :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({m_valid, ev_valid}) && (!m_valid || !$isunknown({m_i, m_q, m_side, ts_state})))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {m_valid, ev_valid}
+  ) && (!m_valid || !$isunknown(
+      {m_i, m_q, m_side, ts_state}
+  )))
   else $error("mtk_ds_track: unknown output at %0t", $time);
 
   a_status_with_result :
@@ -128,36 +131,48 @@ module mtk_ds_track_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       row_stage && pending_read && ho_row[`MTK_DS_HO_GEN] == tag[`MTK_TAG_GEN] |->
       ho_distance <= `MTK_DS_HANDOFF_DELAY)
-  else $error("mtk_ds_track: pending handoff of channel %0d past its beat at %0t",
-              tag[`MTK_TAG_CH], $time);
+  else
+    $error(
+        "mtk_ds_track: pending handoff of channel %0d past its beat at %0t", tag[`MTK_TAG_CH], $time
+    );
 
   a_track_state :
   assert property (@(posedge clk) disable iff (!rst_n)
       row_stage && tag[`MTK_TAG_TRACK] && !restart |->
       state_read != `MTK_DS_ST_SEARCH && state_read != `MTK_DS_ST_PULL_IN)
-  else $error("mtk_ds_track: TRACK in the tag of channel %0d in state %0d at %0t",
-              tag[`MTK_TAG_CH], state_read, $time);
+  else
+    $error(
+        "mtk_ds_track: TRACK in the tag of channel %0d in state %0d at %0t",
+        tag[`MTK_TAG_CH],
+        state_read,
+        $time
+    );
 
   // ==========================================================================
   // Banks
   // ==========================================================================
   a_track_write_back :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      track_wr_en |-> $past(track_rd_en, WRITE_BACK) && track_wr_addr == $past(track_rd_addr, WRITE_BACK))
-  else $error("mtk_ds_track: track row written %0d cycles after its read at %0t", WRITE_BACK,
-              $time);
+  assert property (@(posedge clk) disable iff (!rst_n) track_wr_en |-> $past(
+      track_rd_en, WRITE_BACK
+  ) && track_wr_addr == $past(
+      track_rd_addr, WRITE_BACK
+  ))
+  else
+    $error("mtk_ds_track: track row written %0d cycles after its read at %0t", WRITE_BACK, $time);
 
   a_corr_write_back :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      corr_wr_en |-> $past(track_rd_en, WRITE_BACK) && corr_wr_addr == $past(track_rd_addr, WRITE_BACK))
-  else $error("mtk_ds_track: corr row written %0d cycles after its read at %0t", WRITE_BACK,
-              $time);
+  assert property (@(posedge clk) disable iff (!rst_n) corr_wr_en |-> $past(
+      track_rd_en, WRITE_BACK
+  ) && corr_wr_addr == $past(
+      track_rd_addr, WRITE_BACK
+  ))
+  else $error("mtk_ds_track: corr row written %0d cycles after its read at %0t", WRITE_BACK, $time);
 
   a_history_port :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(hist_wr_en && fll_rd_en && (fll_rd_channel == hist_wr_addr)))
-  else $error("mtk_ds_track: history row %0d read and written together at %0t", hist_wr_addr,
-              $time);
+  else
+    $error("mtk_ds_track: history row %0d read and written together at %0t", hist_wr_addr, $time);
 
 endmodule
 

@@ -17,40 +17,40 @@ module tb_ds_track #(
   reg clk = 1'b0;
   always #5 clk = ~clk;
 
-  reg                               rst_n;
-  reg                               s_valid;
-  reg  [                 TAG_W-1:0] s_tag;
-  reg  [           `MTK_SIDE_W-1:0] s_side;
-  reg  [           `MTK_FILT_W-1:0] s_mf_i;
-  reg  [           `MTK_FILT_W-1:0] s_mf_q;
-  reg  [           `MTK_RSSI_W-1:0] s_rssi;
-  wire [   `MTK_DS_CODE_SEL_W-1:0]  code_rd_sel;
-  wire [        `MTK_DS_CHIPS-1:0]  code_rd_chips;
-  reg                               ho_valid;
-  reg  [                 TAG_W-1:0] ho_tag;
-  reg  [      `MTK_DS_PHASE_W-1:0]  ho_phase;
-  reg  [        `MTK_DS_BIN_W-1:0]  ho_bin;
-  reg                               lock_valid;
-  reg  [                  CH_W-1:0] lock_channel;
-  reg                               lock_value;
-  reg                               fll_rd_en;
-  reg  [                  CH_W-1:0] fll_rd_channel;
-  wire [           `MTK_FLLH_W-1:0] fll_rd_data;
-  wire                              m_valid;
-  wire [                 TAG_W-1:0] m_tag;
-  wire [           `MTK_SIDE_W-1:0] m_side;
-  wire [            `MTK_SYM_W-1:0] m_i;
-  wire [            `MTK_SYM_W-1:0] m_q;
-  wire                              ev_valid;
-  wire [                  CH_W-1:0] ev_channel;
-  wire [             `MTK_EV_W-1:0] ev_code;
-  wire [      `MTK_EVENT_TGT_W-1:0] ev_index;
-  wire [            `MTK_GEN_W-1:0] ev_gen;
-  wire                              ts_valid;
-  wire [                  CH_W-1:0] ts_channel;
-  wire [      `MTK_DS_STATE_W-1:0]  ts_state;
-  wire [`MTK_DS_CODE_PHASE_W-1:0]   ts_phase;
-  wire                              ts_nosync;
+  reg                             rst_n;
+  reg                             s_valid;
+  reg  [               TAG_W-1:0] s_tag;
+  reg  [         `MTK_SIDE_W-1:0] s_side;
+  reg  [         `MTK_FILT_W-1:0] s_mf_i;
+  reg  [         `MTK_FILT_W-1:0] s_mf_q;
+  reg  [         `MTK_RSSI_W-1:0] s_rssi;
+  wire [  `MTK_DS_CODE_SEL_W-1:0] code_rd_sel;
+  wire [       `MTK_DS_CHIPS-1:0] code_rd_chips;
+  reg                             ho_valid;
+  reg  [               TAG_W-1:0] ho_tag;
+  reg  [     `MTK_DS_PHASE_W-1:0] ho_phase;
+  reg  [       `MTK_DS_BIN_W-1:0] ho_bin;
+  reg                             lock_valid;
+  reg  [                CH_W-1:0] lock_channel;
+  reg                             lock_value;
+  reg                             fll_rd_en;
+  reg  [                CH_W-1:0] fll_rd_channel;
+  wire [         `MTK_FLLH_W-1:0] fll_rd_data;
+  wire                            m_valid;
+  wire [               TAG_W-1:0] m_tag;
+  wire [         `MTK_SIDE_W-1:0] m_side;
+  wire [          `MTK_SYM_W-1:0] m_i;
+  wire [          `MTK_SYM_W-1:0] m_q;
+  wire                            ev_valid;
+  wire [                CH_W-1:0] ev_channel;
+  wire [           `MTK_EV_W-1:0] ev_code;
+  wire [    `MTK_EVENT_TGT_W-1:0] ev_index;
+  wire [          `MTK_GEN_W-1:0] ev_gen;
+  wire                            ts_valid;
+  wire [                CH_W-1:0] ts_channel;
+  wire [     `MTK_DS_STATE_W-1:0] ts_state;
+  wire [`MTK_DS_CODE_PHASE_W-1:0] ts_phase;
+  wire                            ts_nosync;
 
   mtk_ds_track #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -102,14 +102,14 @@ module tb_ds_track #(
   // Expected results, events and history rows
   // ==========================================================================
   typedef struct {
-    bit [CH_W-1:0]               channel;
-    bit [`MTK_SIDX_W-1:0]        sidx;
-    bit [`MTK_SYM_W-1:0]         i;
-    bit [`MTK_SYM_W-1:0]         q;
-    bit [`MTK_SIDE_W-1:0]        side;
-    bit [`MTK_DS_STATE_W-1:0]    state;
+    bit [CH_W-1:0]                 channel;
+    bit [`MTK_SIDX_W-1:0]          sidx;
+    bit [`MTK_SYM_W-1:0]           i;
+    bit [`MTK_SYM_W-1:0]           q;
+    bit [`MTK_SIDE_W-1:0]          side;
+    bit [`MTK_DS_STATE_W-1:0]      state;
     bit [`MTK_DS_CODE_PHASE_W-1:0] phase;
-    bit                          nosync;
+    bit                            nosync;
   } result_t;
 
   typedef struct {
@@ -154,8 +154,9 @@ module tb_ds_track #(
     $fclose(handle);
     handle = $fopen({stim_dir, "/results.txt"}, "r");
     if (handle == 0) $fatal(1, "tb_ds_track: no results.txt in %s", stim_dir);
-    while ($fscanf(handle, "%h %h %h %h %h %h %h %h\n", f[0], f[1], f[2], f[3], f[4], f[5], f[6],
-                   f[7]) == 8) begin
+    while ($fscanf(
+        handle, "%h %h %h %h %h %h %h %h\n", f[0], f[1], f[2], f[3], f[4], f[5], f[6], f[7]
+    ) == 8) begin
       result.channel = f[0][CH_W-1:0];
       result.sidx    = f[1][15:0];
       result.i       = f[2][15:0];
@@ -169,7 +170,9 @@ module tb_ds_track #(
     $fclose(handle);
     handle = $fopen({stim_dir, "/events.txt"}, "r");
     if (handle == 0) $fatal(1, "tb_ds_track: no events.txt in %s", stim_dir);
-    while ($fscanf(handle, "%h %h %h\n", f[0], f[1], f[2]) == 3) begin
+    while ($fscanf(
+        handle, "%h %h %h\n", f[0], f[1], f[2]
+    ) == 3) begin
       event_entry.channel = f[0][CH_W-1:0];
       event_entry.index   = f[1][3:0];
       event_entry.gen     = f[2][3:0];
@@ -178,7 +181,9 @@ module tb_ds_track #(
     $fclose(handle);
     handle = $fopen({stim_dir, "/history.txt"}, "r");
     if (handle == 0) $fatal(1, "tb_ds_track: no history.txt in %s", stim_dir);
-    while ($fscanf(handle, "%h %h\n", f[0], wide) == 2) begin
+    while ($fscanf(
+        handle, "%h %h\n", f[0], wide
+    ) == 2) begin
       row.channel = f[0][CH_W-1:0];
       row.row     = wide[`MTK_FLLH_W-1:0];
       rows.push_back(row);
@@ -197,20 +202,48 @@ module tb_ds_track #(
         result_t e;
         e = results[result_count];
         if ({m_tag[`MTK_TAG_CH], m_tag[`MTK_TAG_SIDX]} !== {e.channel, e.sidx}) begin
-          fail($sformatf("result %0d for channel %0d SIDX %0d, expected %0d %0d", result_count,
-                         m_tag[`MTK_TAG_CH], m_tag[`MTK_TAG_SIDX], e.channel, e.sidx));
+          fail($sformatf(
+               "result %0d for channel %0d SIDX %0d, expected %0d %0d",
+               result_count,
+               m_tag[`MTK_TAG_CH],
+               m_tag[`MTK_TAG_SIDX],
+               e.channel,
+               e.sidx
+               ));
         end
         if ({m_i, m_q} !== {e.i, e.q}) begin
-          fail($sformatf("result %0d symbol %0d %0d, expected %0d %0d", result_count,
-                         $signed(m_i), $signed(m_q), $signed(e.i), $signed(e.q)));
+          fail($sformatf(
+               "result %0d symbol %0d %0d, expected %0d %0d",
+               result_count,
+               $signed(
+                   m_i
+               ),
+               $signed(
+                   m_q
+               ),
+               $signed(
+                   e.i
+               ),
+               $signed(
+                   e.q
+               )
+               ));
         end
         if (m_side !== e.side) begin
           fail($sformatf("result %0d side %h, expected %h", result_count, m_side, e.side));
         end
         if (!ts_valid || ts_channel !== e.channel || ts_state !== e.state ||
             ts_phase !== e.phase || ts_nosync !== e.nosync) begin
-          fail($sformatf("result %0d status %0d %h %0d, expected %0d %h %0d", result_count,
-                         ts_state, ts_phase, ts_nosync, e.state, e.phase, e.nosync));
+          fail($sformatf(
+               "result %0d status %0d %h %0d, expected %0d %h %0d",
+               result_count,
+               ts_state,
+               ts_phase,
+               ts_nosync,
+               e.state,
+               e.phase,
+               e.nosync
+               ));
         end
         symbols += (e.state != `MTK_DS_ST_SEARCH) && (m_tag[`MTK_TAG_CLR] == 1'b0) &&
             (m_tag[`MTK_TAG_REACQ] == 1'b0);
@@ -226,8 +259,8 @@ module tb_ds_track #(
       end else if ({ev_channel, ev_index, ev_gen} !==
                    {events[event_count].channel, events[event_count].index,
                     events[event_count].gen} || ev_code !== `MTK_EV_REACQ) begin
-        fail($sformatf("event %0d channel %0d index %0d gen %0d", event_count, ev_channel,
-                       ev_index, ev_gen));
+        fail($sformatf(
+             "event %0d channel %0d index %0d gen %0d", event_count, ev_channel, ev_index, ev_gen));
       end
       event_count++;
     end
@@ -239,9 +272,14 @@ module tb_ds_track #(
         fail("history write past the last beat");
       end else if ({dut.u_fll_history.wr_addr, dut.u_fll_history.wr_data} !==
                    {rows[row_count].channel, rows[row_count].row}) begin
-        fail($sformatf("history write %0d channel %0d row %h, expected %0d %h", row_count,
-                       dut.u_fll_history.wr_addr, dut.u_fll_history.wr_data,
-                       rows[row_count].channel, rows[row_count].row));
+        fail($sformatf(
+             "history write %0d channel %0d row %h, expected %0d %h",
+             row_count,
+             dut.u_fll_history.wr_addr,
+             dut.u_fll_history.wr_data,
+             rows[row_count].channel,
+             rows[row_count].row
+             ));
       end
       row_count++;
     end
@@ -257,12 +295,20 @@ module tb_ds_track #(
     if (read_due_reg) begin
       bit [`MTK_SIDX_W-1:0] age;
       bit [17:0] entry;
-      age   = fll_rd_data[`MTK_FLLH_SIDX] - read_target_reg;
+      age = fll_rd_data[`MTK_FLLH_SIDX] - read_target_reg;
       entry = (age == 0) ? fll_rd_data[`MTK_FLLH_ERR0] :
               (age == 1) ? fll_rd_data[`MTK_FLLH_ERR1] : fll_rd_data[`MTK_FLLH_ERR2];
       if (read_expect_reg == 2'd1 && (age > 2 || entry !== read_entry_reg)) begin
-        fail($sformatf("history read age %0d entry %0d, expected %0d", age, $signed(entry),
-                       $signed(read_entry_reg)));
+        fail($sformatf(
+             "history read age %0d entry %0d, expected %0d",
+             age,
+             $signed(
+                 entry
+             ),
+             $signed(
+                 read_entry_reg
+             )
+             ));
       end
       read_count++;
     end
@@ -303,9 +349,25 @@ module tb_ds_track #(
     reset_left = 0;
     handle = $fopen({stim_dir, "/stim.txt"}, "r");
     if (handle == 0) $fatal(1, "tb_ds_track: no stim.txt in %s", stim_dir);
-    while ($fscanf(handle, "%c %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n", kind, cycle, f[0],
-                   f[1], f[2], f[3], f[4], f[5], f[6], f[7], f[8], f[9], f[10], f[11],
-                   f[12]) == 15) begin
+    while ($fscanf(
+        handle,
+        "%c %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+        kind,
+        cycle,
+        f[0],
+        f[1],
+        f[2],
+        f[3],
+        f[4],
+        f[5],
+        f[6],
+        f[7],
+        f[8],
+        f[9],
+        f[10],
+        f[11],
+        f[12]
+    ) == 15) begin
       while (now < cycle) begin
         @(posedge clk);
         s_valid    <= 1'b0;
@@ -321,37 +383,37 @@ module tb_ds_track #(
       end
       case (kind)
         "B": begin
-          s_valid                     <= 1'b1;
-          s_tag                       <= '0;
-          s_tag[`MTK_TAG_CH]          <= f[0][CH_W-1:0];
-          s_tag[`MTK_TAG_IDX]         <= f[1];
-          s_tag[`MTK_TAG_SIDX]        <= f[2][15:0];
-          s_tag[`MTK_TAG_GEN]         <= f[3][3:0];
-          s_tag[`MTK_TAG_CLR]         <= f[4][0];
-          s_tag[`MTK_TAG_DISCARD]     <= 1'b0;
-          s_tag[`MTK_TAG_REACQ]       <= f[5][0];
-          s_tag[`MTK_TAG_TRACK]       <= f[6][0];
-          s_tag[`MTK_TAG_DSTROBE]     <= 1'b1;
-          s_tag[`MTK_DS_TAG_CODE]     <= f[7][3:0];
-          s_tag[`MTK_DS_TAG_THRESH]   <= 8'd40;
-          s_mf_i                      <= f[8][15:0];
-          s_mf_q                      <= f[9][15:0];
-          s_side                      <= '0;
-          s_side[`MTK_SIDE_CLIP]      <= f[10][0];
-          s_side[`MTK_SIDE_FREQ]      <= f[11][15:0];
-          s_rssi                      <= f[12][7:0];
+          s_valid                   <= 1'b1;
+          s_tag                     <= '0;
+          s_tag[`MTK_TAG_CH]        <= f[0][CH_W-1:0];
+          s_tag[`MTK_TAG_IDX]       <= f[1];
+          s_tag[`MTK_TAG_SIDX]      <= f[2][15:0];
+          s_tag[`MTK_TAG_GEN]       <= f[3][3:0];
+          s_tag[`MTK_TAG_CLR]       <= f[4][0];
+          s_tag[`MTK_TAG_DISCARD]   <= 1'b0;
+          s_tag[`MTK_TAG_REACQ]     <= f[5][0];
+          s_tag[`MTK_TAG_TRACK]     <= f[6][0];
+          s_tag[`MTK_TAG_DSTROBE]   <= 1'b1;
+          s_tag[`MTK_DS_TAG_CODE]   <= f[7][3:0];
+          s_tag[`MTK_DS_TAG_THRESH] <= 8'd40;
+          s_mf_i                    <= f[8][15:0];
+          s_mf_q                    <= f[9][15:0];
+          s_side                    <= '0;
+          s_side[`MTK_SIDE_CLIP]    <= f[10][0];
+          s_side[`MTK_SIDE_FREQ]    <= f[11][15:0];
+          s_rssi                    <= f[12][7:0];
         end
         "H": begin
-          ho_valid             <= 1'b1;
-          ho_tag               <= '0;
-          ho_tag[`MTK_TAG_CH]  <= f[0][CH_W-1:0];
+          ho_valid              <= 1'b1;
+          ho_tag                <= '0;
+          ho_tag[`MTK_TAG_CH]   <= f[0][CH_W-1:0];
           ho_tag[`MTK_TAG_SIDX] <= f[1][15:0];
-          ho_tag[`MTK_TAG_GEN] <= f[2][3:0];
-          ho_phase             <= f[3][6:0];
-          ho_bin               <= f[4][6:0];
+          ho_tag[`MTK_TAG_GEN]  <= f[2][3:0];
+          ho_phase              <= f[3][6:0];
+          ho_bin                <= f[4][6:0];
         end
         "Z": begin
-          rst_n      <= 1'b0;
+          rst_n <= 1'b0;
           reset_left = f[0];
         end
         "L": begin
@@ -388,8 +450,9 @@ module tb_ds_track #(
     if (row_count != rows.size()) begin
       fail($sformatf("%0d history rows for %0d beats", row_count, rows.size()));
     end
-    $display("tb_ds_track: %0d results (%0d symbols), %0d events, %0d history rows, %0d reads, %0d errors",
-             result_count, symbols, event_count, row_count, read_count, errors);
+    $display(
+        "tb_ds_track: %0d results (%0d symbols), %0d events, %0d history rows, %0d reads, %0d errors",
+        result_count, symbols, event_count, row_count, read_count, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
