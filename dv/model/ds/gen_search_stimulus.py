@@ -143,7 +143,7 @@ class Plan:
         self.code = code
         self.thresh = thresh
         self.sidx0 = sidx0
-        self.events = {0: {"clr": 1}}
+        self.events = {0: {"clr": 1, "sidx": sidx0}}
 
     def event(self, beat, **fields):
         self.events.setdefault(beat, {}).update(fields)
@@ -154,6 +154,8 @@ class Plan:
         code, thresh = self.code, self.thresh
         for b in range(len(self.re)):
             fields = self.events.get(b, {})
+            if fields.get("clr"):
+                sidx = 0
             if "sidx" in fields:
                 sidx = fields["sidx"]
             code = fields.get("code", code)
@@ -241,11 +243,8 @@ def scenario(name, rng, cfg, codes):
         for channel in range(8):
             start = int(rng.integers(0, sym)) * 2
             freq = float(rng.uniform(-2400, 2400))
-            sidx0 = 2 * int(rng.integers(0, 1 << (cfg.sidx_w - 1))) if channel == 5 else 0
-            if channel == 6:
-                sidx0 = (1 << cfg.sidx_w) - 3 * sym // 2
             add_burst_plan(channel, 10 * sym, [Burst(sym + start, codes[code_of(channel)],
-                                                     9, freq, 16.0)], sidx0=sidx0)
+                                                     9, freq, 16.0)])
         idle = 0.3
     elif name == "channels_128":
         num_channels = 128
@@ -267,6 +266,16 @@ def scenario(name, rng, cfg, codes):
                 add_burst_plan(channel, 10 * sym, [burst], noise=noise)
                 truth[-1] = truth[-1][:4] + (db,)
         idle = 0.1
+    elif name == "handoff_10db":
+        # many bursts at 10 dB, random code phase and carrier, each checked
+        # for its handoff
+        num_channels = 8
+        for channel in range(8):
+            start = sym // 2 + 2 * int(rng.integers(0, sym // 2))
+            freq = float(rng.uniform(-2400, 2400))
+            add_burst_plan(channel, 22 * sym, [Burst(start, codes[code_of(channel)], 64, freq,
+                                                     10.0)])
+        idle = 0.05
     elif name == "noise_only":
         for channel in range(4):
             add_burst_plan(channel, 24 * sym, [], thresh=40)
@@ -275,16 +284,16 @@ def scenario(name, rng, cfg, codes):
         for channel in range(4):
             plan = add_burst_plan(channel, 9 * sym, [Burst(5 * sym, codes[code_of(channel)],
                                                           4, 300.0 * channel, 14.0)], thresh=60)
-            # channel 0: between halves, 1: on an even half, 2: with SIDX restart,
-            # 3: two clears in mid-list
+            # channel 0: between halves, 1: on an even half with SIDX running on
+            # (an odd index), 2: on an even half, 3: two clears in mid-list
             at = {0: 3 * sym, 1: 3 * sym + 1, 2: 3 * sym + 11, 3: 2 * sym + 51}[channel]
             if channel == 0:
                 assert (plan.sidx0 + at) % 2 == 0
             if channel == 1:
                 assert (plan.sidx0 + at) % 2 == 1
             plan.event(at, clr=1)
-            if channel == 2:
-                plan.event(at, clr=1, sidx=0)
+            if channel == 1:
+                plan.event(at, clr=1, sidx=plan.sidx0 + at)
             if channel == 3:
                 plan.event(at + 3 * sym // 2, clr=1)
             plan.event(at + 1 + int(rng.integers(0, 20)))
@@ -339,6 +348,12 @@ def scenario(name, rng, cfg, codes):
                     plan.event(beat, reacq=1)
         truth.clear()
         idle = 0.05
+    elif name == "wrap":
+        # one channel on every slot past the sample index wrap, burst across it
+        wrap = (1 << cfg.sidx_w) // sym
+        add_burst_plan(0, (wrap + 6) * sym, [Burst((wrap - 4) * sym + 64, codes[code_of(0)], 10,
+                                                   -1100.0, 16.0)])
+        mode = "round_robin"
     elif name == "codes":
         num_channels = 8
         for channel in range(8):
@@ -358,18 +373,27 @@ def scenario(name, rng, cfg, codes):
 
 
 def add_resets(rng, cfg, slots, resets):
-    """Marks resets with idle -1 and sets CLR on each channel's next beat."""
+    """Marks resets with idle -1. Each channel's next beat then clears it,
+    with SIDX counted again from 0."""
     slots = [list(slot) for slot in slots]
-    for point in sorted(rng.integers(len(slots) // 4, len(slots), resets)):
-        slots[point][0] = -1
-        pending = set()
-        for slot in slots[point:]:
-            if slot[0] == -1 and slot is not slots[point]:
-                break
-            channel = ref.tag_get(cfg, slot[1], "MTK_TAG_CH")
-            if channel not in pending:
-                pending.add(channel)
-                slot[1] = ref.tag_set(cfg, slot[1], "MTK_TAG_CLR", 1)
+    points = set(int(p) for p in rng.integers(len(slots) // 4, len(slots), resets))
+    pending = set()
+    offset = {}
+    for number, slot in enumerate(slots):
+        if number in points:
+            slot[0] = -1
+            pending = set(range(1 << cfg.defines["MTK_CH_W"]))
+        channel = ref.tag_get(cfg, slot[1], "MTK_TAG_CH")
+        sidx = ref.tag_get(cfg, slot[1], "MTK_TAG_SIDX")
+        if ref.tag_get(cfg, slot[1], "MTK_TAG_CLR"):
+            offset[channel] = 0
+            pending.discard(channel)
+        if channel in pending:
+            pending.discard(channel)
+            offset[channel] = sidx
+            slot[1] = ref.tag_set(cfg, slot[1], "MTK_TAG_CLR", 1)
+        slot[1] = ref.tag_set(cfg, slot[1], "MTK_TAG_SIDX",
+                              (sidx - offset.get(channel, 0)) % (1 << cfg.sidx_w))
     return [tuple(slot) for slot in slots]
 
 

@@ -21,7 +21,6 @@ module tb_ds_search #(
   localparam POWER_W = `MTK_DS_POWER_W;
   localparam ROW_W = `MTK_DS_ROW_W;
   localparam TAG_W = `MTK_DS_TAG_W;
-  localparam CH_W = `MTK_CH_W;
   localparam ADDR_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
   localparam DRAIN_CYCLES = SEARCH_LAT_MAX + 2 * SLOT;
 
@@ -33,21 +32,21 @@ module tb_ds_search #(
 
   always #5 clk = ~clk;
 
-  reg                              s_valid = 1'b0;
-  reg  [                TAG_W-1:0] s_tag = '0;
-  reg  [        `MTK_FILT_W-1:0]   s_mf_i = '0;
-  reg  [        `MTK_FILT_W-1:0]   s_mf_q = '0;
-  wire [ `MTK_DS_CODE_SEL_W-1:0]   code_rd_sel;
-  wire [     `MTK_DS_CHIPS-1:0]    code_rd_chips;
-  wire                             m_valid;
-  wire [                TAG_W-1:0] m_tag;
-  wire                             m_searching;
-  wire                             m_det;
-  wire [    `MTK_DS_PHASE_W-1:0]   m_det_phase;
-  wire [      `MTK_DS_BIN_W-1:0]   m_det_bin;
-  wire [      `MTK_DS_SUM_W-1:0]   m_det_sum;
-  wire [    `MTK_DS_LOOKS_W-1:0]   m_det_looks;
-  wire [    `MTK_DS_FLOOR_W-1:0]   m_det_floor;
+  reg                           s_valid = 1'b0;
+  reg  [             TAG_W-1:0] s_tag = '0;
+  reg  [       `MTK_FILT_W-1:0] s_mf_i = '0;
+  reg  [       `MTK_FILT_W-1:0] s_mf_q = '0;
+  wire [`MTK_DS_CODE_SEL_W-1:0] code_rd_sel;
+  wire [     `MTK_DS_CHIPS-1:0] code_rd_chips;
+  wire                          m_valid;
+  wire [             TAG_W-1:0] m_tag;
+  wire                          m_searching;
+  wire                          m_det;
+  wire [   `MTK_DS_PHASE_W-1:0] m_det_phase;
+  wire [     `MTK_DS_BIN_W-1:0] m_det_bin;
+  wire [     `MTK_DS_SUM_W-1:0] m_det_sum;
+  wire [   `MTK_DS_LOOKS_W-1:0] m_det_looks;
+  wire [   `MTK_DS_FLOOR_W-1:0] m_det_floor;
 
   mtk_ds_search #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -72,50 +71,50 @@ module tb_ds_search #(
   );
 
   // Observed inside the search
-  wire                         fft_start = dut.u_fft.m_start;
-  wire [            TAG_W-1:0] fft_tag = dut.u_fft.m_tag;
-  wire [`MTK_DS_ENERGY_W-1:0]  fft_energy = dut.u_fft.m_energy;
-  wire [            LANES-1:0] lane_valid = dut.u_fft.m_bin_valid;
-  wire [      LANES*BIN_W-1:0] lane_index = dut.u_fft.m_bin_index;
-  wire [    LANES*POWER_W-1:0] lane_power = dut.u_fft.m_bin_power;
-  wire                         bank_wr_en = dut.u_cand.u_bank.wr_en;
-  wire [           ADDR_W-1:0] bank_wr_addr = dut.u_cand.u_bank.wr_addr;
-  wire [            ROW_W-1:0] bank_wr_data = dut.u_cand.u_bank.wr_data;
+  wire                        fft_start = dut.u_fft.m_start;
+  wire [           TAG_W-1:0] fft_tag = dut.u_fft.m_tag;
+  wire [`MTK_DS_ENERGY_W-1:0] fft_energy = dut.u_fft.m_energy;
+  wire [           LANES-1:0] lane_valid = dut.u_fft.m_bin_valid;
+  wire [     LANES*BIN_W-1:0] lane_index = dut.u_fft.m_bin_index;
+  wire [   LANES*POWER_W-1:0] lane_power = dut.u_fft.m_bin_power;
+  wire                        bank_wr_en = dut.u_cand.u_bank.wr_en;
+  wire [          ADDR_W-1:0] bank_wr_addr = dut.u_cand.u_bank.wr_addr;
+  wire [           ROW_W-1:0] bank_wr_data = dut.u_cand.u_bank.wr_data;
 
   // ==========================================================================
   // Code table, read in the same cycle
   // ==========================================================================
-  reg  [    `MTK_DS_CHIPS-1:0] code_table           [`MTK_DS_CODES];
+  reg  [   `MTK_DS_CHIPS-1:0] code_table                               [`MTK_DS_CODES];
 
   assign code_rd_chips = code_table[code_rd_sel];
 
   // ==========================================================================
   // Stimulus and expected results
   // ==========================================================================
-  string                       stim_dir;
-  string                       scenario;
-  integer                      seed;
-  integer                      scenario_channels;
-  integer                      beats;
-  integer                      beat_idle            [$];
-  reg    [            TAG_W-1:0] beat_tag           [$];
-  reg    [  `MTK_FILT_W-1:0]   beat_i               [$];
-  reg    [  `MTK_FILT_W-1:0]   beat_q               [$];
+  string                    stim_dir;
+  string                    scenario;
+  integer                   seed;
+  integer                   scenario_channels;
+  integer                   beats;
+  integer                   beat_idle         [$];
+  reg     [      TAG_W-1:0] beat_tag          [$];
+  reg     [`MTK_FILT_W-1:0] beat_i            [$];
+  reg     [`MTK_FILT_W-1:0] beat_q            [$];
 
-  integer                      exp_channel          [$];
-  integer                      exp_half             [$];
-  integer                      exp_known            [$];
-  integer                      exp_energy           [$];
-  integer                      exp_searching        [$];
-  integer                      exp_det              [$];
-  integer                      exp_phase            [$];
-  integer                      exp_bin              [$];
-  integer                      exp_sum              [$];
-  integer                      exp_looks            [$];
-  integer                      exp_floor            [$];
-  reg    [            ROW_W-1:0] exp_row            [$];
-  integer                      exp_power            [$];
-  integer                      exp_detections;
+  integer                   exp_channel       [$];
+  integer                   exp_half          [$];
+  integer                   exp_known         [$];
+  integer                   exp_energy        [$];
+  integer                   exp_searching     [$];
+  integer                   exp_det           [$];
+  integer                   exp_phase         [$];
+  integer                   exp_bin           [$];
+  integer                   exp_sum           [$];
+  integer                   exp_looks         [$];
+  integer                   exp_floor         [$];
+  reg     [      ROW_W-1:0] exp_row           [$];
+  integer                   exp_power         [$];
+  integer                   exp_detections;
 
   task automatic load_stimulus();
     integer fd;
@@ -137,8 +136,13 @@ module tb_ds_search #(
     if (got != 3) $fatal(1, "bad summary in %s", stim_dir);
     $fclose(fd);
     if (scenario_channels > NUM_CHANNELS)
-      $fatal(1, "scenario %s needs %0d channels, NUM_CHANNELS is %0d", scenario,
-             scenario_channels, NUM_CHANNELS);
+      $fatal(
+          1,
+          "scenario %s needs %0d channels, NUM_CHANNELS is %0d",
+          scenario,
+          scenario_channels,
+          NUM_CHANNELS
+      );
 
     $readmemh({stim_dir, "/codes.hex"}, code_table);
 
@@ -164,9 +168,23 @@ module tb_ds_search #(
     fd = $fopen({stim_dir, "/expect.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/expect.txt", stim_dir);
     for (int n = 0; n < beats; n++) begin
-      got = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %h %d", fields[0], fields[1], fields[2],
-                    fields[3], fields[4], fields[5], fields[6], fields[7], fields[8], fields[9],
-                    fields[10], row, count);
+      got = $fscanf(
+          fd,
+          "%d %d %d %d %d %d %d %d %d %d %d %h %d",
+          fields[0],
+          fields[1],
+          fields[2],
+          fields[3],
+          fields[4],
+          fields[5],
+          fields[6],
+          fields[7],
+          fields[8],
+          fields[9],
+          fields[10],
+          row,
+          count
+      );
       if (got != 13) $fatal(1, "bad expect line %0d", n + 1);
       exp_channel.push_back(fields[0]);
       exp_half.push_back(fields[1]);
@@ -288,8 +306,7 @@ module tb_ds_search #(
 
   always @(posedge clk) begin
     if (cycle > watchdog_limit)
-      $fatal(1, "tb_ds_search: watchdog at cycle %0d, %0d of %0d beats out", cycle, outputs,
-             beats);
+      $fatal(1, "tb_ds_search: watchdog at cycle %0d, %0d of %0d beats out", cycle, outputs, beats);
   end
 
   always @(posedge clk) begin
@@ -306,7 +323,7 @@ module tb_ds_search #(
   integer open_beat = -1;
   integer open_cycle = 0;
   integer open_count = 0;
-  bit     open_seen[BINS];
+  bit     open_seen            [BINS];
 
   always @(posedge clk) begin
     integer k;
@@ -327,12 +344,12 @@ module tb_ds_search #(
           k = $signed(lane_index[l*BIN_W+:BIN_W]);
           p = lane_power[l*POWER_W+:POWER_W];
           if (open_beat < 0 || cycle - open_cycle < 1 || cycle - open_cycle > BIN_CYCLES)
-            mismatch(open_beat, "m_bin_valid", "no lane outside a beat's 16 cycles",
-                     $sformatf("lane %0d bin %0d", l, k));
+            mismatch(open_beat, "m_bin_valid", "no lane outside a beat's 16 cycles", $sformatf(
+                     "lane %0d bin %0d", l, k));
           if (k < -BIN_MAX || k > BIN_MAX || ((k % 2 + 2) % 2) != exp_half[open_beat])
-            mismatch(open_beat, "m_bin_index", $sformatf("a kept bin of half %0d",
-                                                         exp_half[open_beat]),
-                     $sformatf("%0d on lane %0d", k, l));
+            mismatch(open_beat, "m_bin_index", $sformatf(
+                     "a kept bin of half %0d", exp_half[open_beat]), $sformatf(
+                     "%0d on lane %0d", k, l));
           if (open_seen[k+BIN_MAX])
             mismatch(open_beat, "m_bin_index", "each bin once", $sformatf(
                      "bin %0d again on lane %0d", k, l));
@@ -500,8 +517,7 @@ module tb_ds_search #(
         mismatch(beat, "m_det_bin", $sformatf("%0d", exp_bin[beat]), $sformatf(
                  "%0d", $signed(m_det_bin)));
       if (m_det_sum !== exp_sum[beat][`MTK_DS_SUM_W-1:0])
-        mismatch(beat, "m_det_sum", $sformatf("%0d", exp_sum[beat]), $sformatf(
-                 "%0d", m_det_sum));
+        mismatch(beat, "m_det_sum", $sformatf("%0d", exp_sum[beat]), $sformatf("%0d", m_det_sum));
       if (m_det_looks !== exp_looks[beat][`MTK_DS_LOOKS_W-1:0])
         mismatch(beat, "m_det_looks", $sformatf("%0d", exp_looks[beat]), $sformatf(
                  "%0d", m_det_looks));
@@ -528,16 +544,16 @@ module tb_ds_search #(
   task automatic finish_test();
     known_beats = 0;
     foreach (exp_known[n]) known_beats += exp_known[n];
-    if (starts != beats) mismatch(starts, "m_start count", $sformatf("%0d", beats), $sformatf(
-                                  "%0d", starts));
+    if (starts != beats)
+      mismatch(starts, "m_start count", $sformatf("%0d", beats), $sformatf("%0d", starts));
     if (rows != beats) mismatch(rows, "row count", $sformatf("%0d", beats), $sformatf("%0d", rows));
     if (outputs != beats)
       mismatch(outputs, "m_valid count", $sformatf("%0d", beats), $sformatf("%0d", outputs));
     if (bin_sets_checked != known_beats - lost_bin_sets ||
         energies_checked != known_beats - lost_energies)
       mismatch(-1, "complete windows compared", $sformatf(
-               "%0d and %0d", known_beats - lost_bin_sets, known_beats - lost_energies),
-               $sformatf("%0d bin sets, %0d energies", bin_sets_checked, energies_checked));
+               "%0d and %0d", known_beats - lost_bin_sets, known_beats - lost_energies), $sformatf(
+               "%0d bin sets, %0d energies", bin_sets_checked, energies_checked));
     if (detections != exp_detections - lost_detections)
       mismatch(-1, "detections", $sformatf("%0d", exp_detections - lost_detections), $sformatf(
                "%0d", detections));
@@ -546,8 +562,12 @@ module tb_ds_search #(
              outputs_compared, bin_sets_checked, bins_checked, energies_checked, rows_compared,
              detections);
     if (resets > 0)
-      $display("%0d resets, results of %0d bin sets and %0d detections in flight dropped", resets,
-               lost_bin_sets, lost_detections);
+      $display(
+          "%0d resets, results of %0d bin sets and %0d detections in flight dropped",
+          resets,
+          lost_bin_sets,
+          lost_detections
+      );
     $display("TEST PASSED");
     $finish;
   endtask
