@@ -496,7 +496,7 @@ SCENARIOS = {
     "acq_high_snr": sc_acq_high_snr,
     "burst_after_abandon": sc_burst_after_abandon,
     "back_to_back_bursts": sc_back_to_back,
-    "ber_short": sc_ber(4.0, 2, 1, 32),
+    "ber_short": sc_ber(7.0, 2, 1, 64),
     "noise_short": sc_noise_only(1, 400),
     "noise_long": sc_noise_only(1, 100000),
     "impulse_preamble": sc_impulse_preamble,
