@@ -40,7 +40,7 @@ def read_defs(path=DEFS):
     return dict(q_shift=values["Q_SHIFT"], power_shift=values["POWER_SHIFT"],
                 floor_frac=values["FLOOR_FRAC"], floor_leak=values["FLOOR_LEAK"],
                 looks=values["LOOKS"], handoff_looks=values["HANDOFF_LOOKS"],
-                thresh=values["THRESH_RESET"])
+                thresh=values["THRESH_RESET"], entry_shift=values["ENTRY_SHIFT"])
 
 
 # ----------------------------------------------------------------------------
@@ -58,16 +58,17 @@ class FrontEnd:
         self.rx = demod.Demodulator(count, 0)
         self.state = np.zeros((count, demod.TAPS - 1), dtype=complex)
 
-    def __call__(self, x, keep_agc=False):
+    def __call__(self, x):
         x = np.atleast_2d(x)
         agc = np.empty(x.shape, dtype=complex)
         for beat in range(x.shape[1]):
             agc[:, beat] = self.rx.agc(x[:, beat])
+        self.agc = agc
         line = np.clip(np.round(agc / 4.0), -511, 511)
         mf, self.state = signal.lfilter(demod.MF, 1.0, line, axis=1, zi=self.state)
         mf = np.clip(np.round(mf.real), -MF_MAX - 1, MF_MAX) + 1j * np.clip(
             np.round(mf.imag), -MF_MAX - 1, MF_MAX)
-        return (mf, agc) if keep_agc else mf
+        return mf
 
 
 def front_end(x):
@@ -198,6 +199,7 @@ class Search:
         self.floor_ok = np.zeros(count, dtype=bool)
         self.searching = np.ones(count, dtype=bool)
         self.detections = [[] for _ in range(count)]
+        self.statistics = None             # test values in units of T, when a list
         self._rows = np.arange(count)
         self._none = np.zeros(count, dtype=bool)
 
@@ -273,6 +275,10 @@ class Search:
             tested = looked & (self.looks == k["looks"])
             if tested.any():
                 scale = 1 << (frac + 3)
+                if self.statistics is not None:
+                    floor = np.broadcast_to(self.floor[:, None], self.sum.shape)[tested]
+                    self.statistics.append(self.sum[tested] * scale
+                                           / (k["looks"] * np.maximum(floor, 1)))
                 passed = tested & (self.sum * scale >= self.thresh[:, None] * k["looks"]
                                    * self.floor[:, None])
                 self.valid &= ~(tested & ~passed)
@@ -288,7 +294,8 @@ class Search:
         average = self.sum / np.maximum(self.looks, 1)
         weakest = np.where(invalid.any(1), np.argmax(invalid, axis=1), np.argmin(average, axis=1))
         w_valid = self.valid[rows, weakest]
-        beats = ~w_valid | (p_best * self.looks[rows, weakest] > self.sum[rows, weakest])
+        beats = ~w_valid | (p_best * self.looks[rows, weakest]
+                            > self.sum[rows, weakest] * (1 << k["entry_shift"]))
         replace = enter & ~blocked & beats
         if replace.any():
             r = rows[replace]

@@ -36,6 +36,7 @@ DEADLINE = ds_channel.PREAMBLE_SYMBOLS - 18
 BLIND = 6
 
 LEAD = (0.0, 200.0)
+TRACK_SYMBOLS = ds_channel.SYNC_END_SYMBOL + 1 + 24
 EARLIER_GAP = (0.0, 8.0)
 
 
@@ -167,7 +168,7 @@ def run_batch(job):
     A variant is (exact, constants). Variants of the same quantizer and power
     shifts share their powers.
     """
-    trials, variants, symbols, noise_symbols = job
+    trials, variants, symbols, noise_symbols, tracking = job
     block = int(16 * SPS)
     if noise_symbols:
         rng = np.random.default_rng(trials[0]["seed"])
@@ -190,19 +191,36 @@ def run_batch(job):
     searches = [ds_search.Search(len(trials), words, constants, exact=exact)
                 for exact, constants in variants]
     controls = [Control(trials, targets) for _ in variants]
+    if noise_symbols:
+        for search in searches:
+            search.statistics = []
     groups = {}
     for number, search in enumerate(searches):
         key = (search.exact, search.k["q_shift"], search.k["power_shift"])
         groups.setdefault(key, []).append(number)
     runners = [ds_search.Runner([searches[n] for n in numbers], [controls[n] for n in numbers])
                for numbers in groups.values()]
-    for begin in range(0, min(width, 2 * stop + 2), block):
-        x_block = source(begin, min(begin + block, width))
+    agc = []
+    fed = min(width, 2 * stop + 2)
+    for begin in range(0, fed, block):
+        x_block = source(begin, min(begin + block, fed))
         for runner in runners:
             runner.feed(x_block, stop)
+        agc.append(runners[0].front.agc)
+    if tracking:
+        # the AGC runs on through the sync word for the tracking model
+        for begin in range(fed, width, block):
+            runners[0].front(source(begin, min(begin + block, width)))
+            agc.append(runners[0].front.agc)
+        acquired = track_hits(trials, targets, controls[0], searches[0],
+                              np.concatenate(agc, axis=1))
     results = []
     for search, control in zip(searches, controls):
+        statistics = (np.concatenate(search.statistics) if search.statistics
+                      else np.zeros(0))
         results.append([dict(kind=trial["kind"], events=control.events[row],
+                             statistics=statistics if row == 0 else None,
+                             acquired=acquired[row] if tracking else None,
                              success=control.success[row], start=trial.get("start"),
                              handoffs=search.detections[row],
                              searched=(stop - ds_search.WINDOW - control.blinded[row]) / HYPS)
@@ -210,12 +228,38 @@ def run_batch(job):
     return results
 
 
+def track_hits(trials, targets, control, search, agc):
+    """Sync found by the tracking model from each hit's handoff."""
+    import ds_track
+    rows = [row for row in range(len(trials)) if control.success[row] is not None
+            and control.success[row]["symbol"] <= DEADLINE]
+    acquired = np.zeros(len(trials), dtype=bool)
+    if not rows:
+        return acquired
+    hits = [control.success[row] for row in rows]
+    handoff = dict(index=np.array([2 * h["t"] + 2 for h in hits]),
+                   phase=np.array([h["phase"] for h in hits]),
+                   bin=np.array([h["bin"] for h in hits]))
+    truth = dict(freq_hz=np.array([targets[row].freq_hz for row in rows]),
+                 chip0=np.array([targets[row].start + ds_channel.FILTER_DELAY for row in rows]),
+                 chip_period=np.array([targets[row].chip_period() for row in rows]))
+    remaining = max(TRACK_SYMBOLS - h["symbol"] for h in hits) + 2
+    out = ds_track.track(agc[rows], handoff, search.code[rows], remaining, truth=truth)
+    acquired[rows] = out["sync"]
+    return acquired
+
+
 def run_point(trials, variants=((True, None),), batch=100, workers=4, symbols=None,
-              noise_symbols=0):
-    """Results of every variant, one list of per-trial summaries each."""
-    symbols = symbols or DEADLINE + 4
+              noise_symbols=0, tracking=False):
+    """Results of every variant, one list of per-trial summaries each.
+
+    With tracking, the first variant's hits are tracked from their handoff
+    by the tracking model, and a burst is acquired when its sync word is
+    found.
+    """
+    symbols = symbols or (TRACK_SYMBOLS if tracking else DEADLINE + 4)
     order = sorted(trials, key=lambda t: t["lead"])
-    jobs = [(order[k:k + batch], variants, symbols, noise_symbols)
+    jobs = [(order[k:k + batch], variants, symbols, noise_symbols, tracking)
             for k in range(0, len(order), batch)]
     with Pool(workers) as pool:
         parts = pool.map(run_batch, jobs)
@@ -225,7 +269,7 @@ def run_point(trials, variants=((True, None),), batch=100, workers=4, symbols=No
 # ----------------------------------------------------------------------------
 # Losses of the search
 # ----------------------------------------------------------------------------
-def cell_ratios(trials):
+def cell_ratios(trials, constants=None):
     """P at the true cell over the noise expectation 4 E, per look.
 
     Variants: float transform of the unquantized line, float transform of
@@ -237,7 +281,7 @@ def cell_ratios(trials):
     width = max(len(p[0]) for p in pairs)
     x = np.stack([np.pad(p[0], (0, width - len(p[0]))) for p in pairs])
     m = ds_search.front_end(x)
-    search = ds_search.Search(len(trials), [t["word"] for t in trials])
+    search = ds_search.Search(len(trials), [t["word"] for t in trials], constants)
     shift = search.k["q_shift"]
     windows, cells = [], []
     for row, (_, burst) in enumerate(pairs):
@@ -303,6 +347,13 @@ def percentile(values, q):
     return float(np.percentile(values, q)) if len(values) else float("nan")
 
 
+def noise_handoffs(count, seed):
+    """Tracking model on handoffs into noise: frame starts and blind time."""
+    import ds_track
+    point = ds_track.run_point(seed, count, 10.0, noise_only=True, run_symbols=160)
+    return point["sync"], point["end_symbol"]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--quick", action="store_true", help="smoke run of about 2 minutes")
@@ -310,44 +361,85 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
     began = time.time()
-    bursts = 200 if args.quick else 1000
-    noise_channels, noise_symbols = (100, 500) if args.quick else (400, 1250)
+    quick = args.quick
+    bursts = 100 if quick else 1000
+    noise_channels, noise_symbols = (40, 250) if quick else (800, 1250)
+    strong = 40 if quick else 300
+    workers = args.workers
 
-    print("Mintaka-DS code search, constants of the shared header")
-    print("  %s" % ds_search.read_defs())
+    print("Mintaka-DS code search model (make ds-model)")
+    print("Constants: %s" % ds_search.read_defs())
+    print()
 
+    # detection and acquisition at 10 dB
     trials = draw_trials(bursts, 10.0, args.seed)
-    exact, floating = run_point(trials, ((True, None), (False, None)), workers=args.workers)
-    for name, results in (("integer", exact), ("float", floating)):
-        f = detection_figures(results)
-        print("Detection at 10 dB Eb/N0, %s search, %d bursts, deadline %d symbols"
-              % (name, f["total"], DEADLINE))
-        print("  detected      %6.2f %%  (%d)" % (100.0 * f["hits"] / f["total"], f["hits"]))
-        print("  missed late   %6d" % f["late"])
-        print("  missed blind  %6d" % f["blind"])
-        print("  wrong cells   %6d" % f["wrong"])
-        print("  detection symbol  median %.1f  99th %.1f  max %.1f"
-              % (percentile(f["symbols"], 50), percentile(f["symbols"], 99),
-                 np.max(f["symbols"]) if len(f["symbols"]) else np.nan))
-        print("  handoff |code error| 99th %.2f half chips, |carrier error| 99th %.1f Hz"
-              % (percentile(f["phase"], 99), percentile(f["freq"], 99)))
+    exact, floating = run_point(trials, ((True, None), (False, None)), workers=workers,
+                                tracking=True)
+    f = detection_figures(exact)
+    g = detection_figures(floating)
+    acquired = sum(bool(r["acquired"]) for r in exact)
+    print("Bursts at 10 dB Eb/N0 (+-2.4 kHz, +-100 ppm, 0 to 200 noise symbols ahead): %d"
+          % f["total"])
+    print("  detected at the right cell by symbol %d   integer %6.2f %%   float %6.2f %%"
+          % (DEADLINE, 100.0 * f["hits"] / f["total"], 100.0 * g["hits"] / g["total"]))
+    print("  missed, late detection                  %4d" % f["late"])
+    print("  missed, blind after a false detection   %4d" % f["blind"])
+    print("  detections at a wrong cell              %4d" % f["wrong"])
+    print("  acquired (sync word found by the tracking model)  %6.2f %%"
+          % (100.0 * acquired / f["total"]))
+    for kind in ("corner", "after_false", "after_burst", "plain"):
+        part = [r for r in exact if r["kind"] == kind]
+        h = detection_figures(part)
+        print("  %-12s detected %4d of %4d, acquired %4d" % (
+            kind, h["hits"], h["total"], sum(bool(r["acquired"]) for r in part)))
+    print("  detection symbol, median / 99th / max   %.1f / %.1f / %.1f"
+          % (percentile(f["symbols"], 50), percentile(f["symbols"], 99), np.max(f["symbols"])))
+    print("  handoff |code error| 99th               %.2f half chips" % percentile(f["phase"], 99))
+    print("  handoff |carrier error| 99th            %.1f Hz" % percentile(f["freq"], 99))
+    print()
 
+    # noise only
     noise = [dict(index=k, kind="noise", ebn0=None, seed=args.seed * 7919 + k,
                   word=ds_channel.codes()[k % 16], lead=0.0) for k in range(noise_channels)]
-    results = run_point(noise, workers=args.workers, batch=100, noise_symbols=noise_symbols)[0]
+    results = run_point(noise, workers=workers, batch=max(1, noise_channels // workers),
+                        noise_symbols=noise_symbols)[0]
     count = sum(len(r["handoffs"]) for r in results)
     searched = sum(r["searched"] for r in results)
-    print("False detections on noise: %d in %.0f searched symbols, %.2e per symbol"
-          % (count, searched, count / searched))
+    rate = count / searched
+    print("Noise only: %d false detections in %.0f searched symbols, %.2e per symbol"
+          % (count, searched, rate))
+    frames, blind = noise_handoffs(40 if quick else 400, args.seed)
+    starts = frames.mean()
+    print("  tracking model on %d noise handoffs: %d frame starts, back in SEARCH after"
+          " median %.0f, 99th %.0f symbols" % (len(frames), frames.sum(), np.median(blind),
+                                               percentile(blind, 99)))
+    print("  false frame starts per 100,000 noise symbols  %.2e (%.2e x %.3f x 1e5)"
+          % (rate * starts * 1e5, rate, starts))
+    print()
 
+    # strong bursts
     for esn0 in (20.0, 30.0, 40.0):
-        trials = draw_trials(100 if args.quick else 300, esn0, args.seed + int(esn0),
-                             mix=False, lead=(0.0, 10.0))
-        results = run_point(trials, workers=args.workers)[0]
-        handed = [r["handoffs"][0] for r in results if r["handoffs"]]
-        f = detection_figures(results)
-        print("Strong bursts at %.0f dB Es/N0: %d of %d handed off at the true cell, %d wrong"
-              % (esn0, f["hits"], f["total"], f["wrong"]))
+        trials = draw_trials(strong, esn0, args.seed + int(esn0), mix=False, lead=(0.0, 10.0))
+        results = run_point(trials, workers=workers, batch=max(1, strong // workers))[0]
+        h = detection_figures(results)
+        print("Bursts at %.0f dB Es/N0: %d of %d handed off at the true cell, %d at a wrong cell,"
+              " |code error| 99th %.2f half chips"
+              % (esn0, h["hits"], h["total"], h["wrong"], percentile(h["phase"], 99)))
+    print()
+
+    # losses
+    trials = draw_trials(40 if quick else 200, 10.0, args.seed + 99, mix=False, lead=(0.0, 2.0))
+    with Pool(workers) as pool:
+        parts = pool.map(cell_ratios, [trials[k::workers] for k in range(workers)])
+    ratios = np.concatenate(parts, axis=1)
+    (scallop_worst, scallop_mean), (grid_worst, grid_mean) = pulse_losses()
+    print("Search losses at 10 dB Eb/N0, dB (worst / mean over the offset)")
+    print("  line quantization (4 bits)      %.2f" % loss_db(ratios[0], ratios[1]))
+    print("  FFT word lengths and rounding   %.2f" % loss_db(ratios[1], ratios[2]))
+    print("  integer against float           %.2f" % loss_db(ratios[0], ratios[2]))
+    print("  scalloping                      %.2f / %.2f" % (scallop_worst, scallop_mean))
+    print("  half-chip grid                  %.2f / %.2f" % (grid_worst, grid_mean))
+    print()
     print("Run time %.0f s" % (time.time() - began))
 
 
