@@ -305,8 +305,9 @@ module mtk_ds_track #(
   // ==========================================================================
   // Rows of the beat
   // ==========================================================================
-  // A clear uses the reset row. A reacquire returns to SEARCH and keeps the
-  // matched-filter history and the FLL entries, which the derotator skips.
+  // A clear uses the reset rows. A reacquire resets the track row, so its
+  // history row holds three zero entries, and keeps the matched-filter
+  // history.
   wire [ST_W-1:0] state_read = clear ? `MTK_DS_ST_SEARCH : track_rd_data[T_STATE+:ST_W];
 
   reg [TRACK_W-1:0] track_reg;
@@ -320,9 +321,8 @@ module mtk_ds_track #(
         track_reg <= {TRACK_W{1'b0}};
         corr_reg  <= {CORR_W{1'b0}};
       end else if (reacquire) begin
-        track_reg                     <= {TRACK_W{1'b0}};
-        track_reg[T_PREV0+:2*ENTRY_W] <= track_rd_data[T_PREV0+:2*ENTRY_W];
-        corr_reg                      <= corr_rd_data;
+        track_reg <= {TRACK_W{1'b0}};
+        corr_reg  <= corr_rd_data;
       end else begin
         track_reg <= track_rd_data;
         corr_reg  <= corr_rd_data;

@@ -183,7 +183,6 @@ class TrackUnit:
             t, c = reset_track(), reset_corr()
         elif reacq:
             t = reset_track()
-            t["prev0"], t["prev1"] = old["prev0"], old["prev1"]
             c = dict(self.corr[ch])
         else:
             t, c = dict(old), dict(self.corr[ch])
