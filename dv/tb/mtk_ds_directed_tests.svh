@@ -332,6 +332,34 @@ class mtk_ds_directed_tests extends mtk_directed_tests;
     end
   endtask
 
+  // ==========================================================================
+  // Disable written in SEARCH takes effect within 264 beats
+  // ==========================================================================
+  // Fewer than 1,024 beats reach the channel, so its search has made no test
+  // yet and the channel is in SEARCH throughout.
+  task disable_in_search();
+    int c;
+    c = 2 % num_channels;
+    expect_write(channel_addr(c, `MTK_REG_CH_CFG), ds_cfg_word(1, 3), 0, "CFG enable", c);
+    noise_beats(c, 1, 600);
+    expect_write(channel_addr(c, `MTK_REG_CH_CFG), ds_cfg_word(0, 3), 0, "CFG disable", c);
+    expect_read(channel_addr(c, `MTK_REG_CH_STATUS), 32'h18, 0, "STATUS with the disable pending",
+                c, 32'h0000_0079);
+    expect_read(channel_addr(c, `MTK_REG_CH_CFG), ds_cfg_word(0, 3), 0, "CFG read back", c);
+    noise_beats(c, 1, 264);
+    wait_fifo_empty();
+    expect_read(channel_addr(c, `MTK_REG_CH_STATUS), 32'h00, 0, "STATUS 264 beats after the disable",
+                c, 32'h0000_0079);
+    expect_read(`MTK_REG_FRAMES_LOST, 0, 0, "FRAMES_LOST after a disable in SEARCH");
+    expect_read(channel_addr(c, `MTK_DS_REG_CH_NOSYNC), 0, 0, "NOSYNC_CNT", c);
+
+    // Enabled again, the channel runs
+    expect_write(channel_addr(c, `MTK_REG_CH_CFG), ds_cfg_word(1, 3), 0, "CFG enable again", c);
+    noise_beats(c, 1, 16);
+    expect_read(channel_addr(c, `MTK_REG_CH_STATUS), 32'h10, 0, "STATUS after the new enable", c,
+                32'h0000_0079);
+  endtask
+
   task run_ds(string name);
     case (name)
       "reg_reset":         ds_reg_reset();
@@ -339,6 +367,7 @@ class mtk_ds_directed_tests extends mtk_directed_tests;
       "code_table":        code_table();
       "apb_errors":        ds_apb_errors();
       "reset_first_cycle": ds_reset_first_cycle();
+      "disable_in_search": disable_in_search();
       default: mtk_report::fail(-1, "test name", "a Mintaka-DS directed test", name);
     endcase
   endtask

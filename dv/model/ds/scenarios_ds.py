@@ -280,6 +280,59 @@ def sc_burst_after_abandon(rng, args):
     return Scenario(plans, "deliver")
 
 
+def sc_burst_during_false_detection(rng, args):
+    # The burst starts while the lure's detection is still in PULL_IN
+    plan = Plan(code=14)
+    plan.lead = 1.0
+    freq, ppm = random_offsets(rng)
+    plan.bursts.append(Burst(b"", code=14, level=level_for(20.0), freq=-freq, symbols=6,
+                             absent=True, reason="cut", kind="lure"))
+    plan.bursts.append(Burst(b"", code=14, gap=0.0, level=level_for(10.0), freq=freq, ppm=ppm,
+                             kind="during_false"))
+    return Scenario({0: plan}, "deliver")
+
+
+def sc_lost_lock_track(rng, args):
+    # A burst that stops in its preamble leaves TRACK on lost lock, which
+    # NOSYNC_CNT counts, and the next burst is delivered
+    plan = Plan(code=15)
+    plan.lead = 1.0
+    freq, ppm = random_offsets(rng)
+    plan.bursts.append(Burst(b"", code=15, level=level_for(15.0), freq=freq, ppm=ppm,
+                             symbols=40, absent=True, reason="cut", kind="cut"))
+    plan.bursts.append(Burst(b"", code=15, gap=30.0, level=level_for(15.0), freq=-freq, ppm=ppm))
+    scenario = Scenario({0: plan})
+    scenario.counters += [("CRC_CNT", 0, 0), ("ABT_CNT", 0, 0)]
+    scenario.ranges.append(("NOSYNC_CNT", 0, 1, 0xFFFF))
+    return scenario
+
+
+def sc_handoff_wrap(rng, args):
+    # More than 65,536 beats of search between two bursts, so the sample
+    # index of the search wraps with no clear in between
+    plan = Plan(code=5)
+    plan.lead = 1.0
+    plan.bursts.append(Burst(b"", code=5, level=level_for(15.0)))
+    plan.bursts.append(Burst(b"", code=5, gap=270.0, level=level_for(15.0), freq=800.0))
+    scenario = Scenario({0: plan}, "deliver")
+    scenario.counters += [("ABT_CNT", 0, 0), ("OVR_CNT", 0, 0)]
+    return scenario
+
+
+def sc_reset_mid_search(rng, args):
+    plans = {}
+    for ch in range(2):
+        plan = Plan(code=6 + ch)
+        plan.lead = 1.0
+        plan.bursts.append(Burst(b"", code=plan.code, gap=40.0, level=level_for(15.0),
+                                 freq=float(rng.uniform(-RANGE_HZ, RANGE_HZ))))
+        plans[ch] = plan
+    scenario = Scenario(plans, "deliver")
+    scenario.reset_at = (0, 0, -20)
+    zero_counts(scenario, plans, ("ABT_CNT", "OVR_CNT"))
+    return scenario
+
+
 def sc_back_to_back(rng, args):
     plan = Plan(code=6)
     plan.lead = 1.0
@@ -496,6 +549,10 @@ SCENARIOS = {
     "acq_high_snr": sc_acq_high_snr,
     "burst_after_abandon": sc_burst_after_abandon,
     "back_to_back_bursts": sc_back_to_back,
+    "burst_during_false_detection": sc_burst_during_false_detection,
+    "lost_lock_track": sc_lost_lock_track,
+    "handoff_wrap": sc_handoff_wrap,
+    "reset_mid_search": sc_reset_mid_search,
     "ber_short": sc_ber(7.0, 2, 1, 64),
     "noise_short": sc_noise_only(1, 400),
     "noise_long": sc_noise_only(1, 100000),
