@@ -343,6 +343,8 @@ module mtk_ds_track #(
   wire searching = (state == `MTK_DS_ST_SEARCH);
   wire pulling = (state == `MTK_DS_ST_PULL_IN);
   wire tracking = (state == `MTK_DS_ST_TRACK) && !in_frame;
+  // The point k = 127 leaves the interpolator at stage 13, after the slot's
+  // symbol window, so each symbol is closed by the channel's next beat.
   wire work = close && open && !searching;
   wire fll_resume = track_reg[T_FLL] && !searching;
 

@@ -257,7 +257,7 @@ module mtk_ds_track_corr (
       .p  (square_q)
   );
 
-  // The squares of stage 13 leave the multipliers at stage 15, the write
+  // The squares of stage 13 come back at stage 15, the write stage
   wire [ENERGY_W-1:0] square_sum = {{(ENERGY_W - 2 * SQUARE_W) {1'b0}}, square_i} +
       {{(ENERGY_W - 2 * SQUARE_W) {1'b0}}, square_q};
   assign energy_next = add_prompt_reg ? energy_base_reg + square_sum : energy_base_reg;
