@@ -379,6 +379,29 @@ def scenario(name, rng, stim_dir):
         before = [r["state"] for r in mine[:clears[1]]]
         after = [r["state"] for r in mine[clears[1]:]]
         assert ref.TRACK in before and ref.TRACK in after, "burst not tracked around the reset"
+    elif name == "frame_lock":
+        # a frame opened by the synchronizer's TRACK bit and closed by its
+        # REACQ on one channel, LOCK falling in TRACK on the other
+        beats = 36 * SYMBOL
+        framed, _ = burst_channel(2, 6, codes[6], np.random.default_rng(51), beats, 1002.3, 3,
+                                  frames=[22 * SYMBOL], reacqs=[30 * SYMBOL + 9])
+        dropped, _ = burst_channel(6, 8, codes[8], np.random.default_rng(52), beats, 801.6, 2)
+        locked = {"count": 0}
+
+        def lock_rule(result):
+            if result["ch"] == 6 and lock_track(result):
+                locked["count"] += 1
+                return int(locked["count"] <= 3)
+            return lock_track(result)
+
+        schedule = []
+        for k in range(beats):
+            schedule.append((64 + 2 * SLOT * k, 0))
+            schedule.append((64 + 2 * SLOT * k + SLOT, 1))
+        results, events, _ = run([framed, dropped], schedule, codes, lock_rule, stim_dir)
+        states = [r["state"] for r in results if r["ch"] == 2]
+        assert ref.FRAME in states, "no FRAME symbols"
+        assert [e["ch"] for e in events] == [6], "LOCK falling not raised once"
     elif name == "two_channels":
         beats = 40 * SYMBOL
         one, data_one = burst_channel(0, 4, codes[4], np.random.default_rng(21), beats, 700.4, 2,
