@@ -48,6 +48,7 @@ module mtk_ds_cand #(
   localparam FLOOR_LEAK = `MTK_DS_FLOOR_LEAK;
   localparam POWER_SHIFT = `MTK_DS_POWER_SHIFT;
   localparam THRESH_FRAC = `MTK_DS_THRESH_FRAC;
+  localparam ENTRY_SHIFT = `MTK_DS_ENTRY_SHIFT;
 
   localparam [LOOKS_W-1:0] LOOKS = `MTK_DS_LOOKS;
   localparam [LOOKS_W-1:0] HANDOFF_LOOKS = `MTK_DS_HANDOFF_LOOKS;
@@ -505,9 +506,12 @@ module mtk_ds_cand #(
   // ==========================================================================
   // Detection, replacement and the row written back
   // ==========================================================================
+  // An entrant is the largest of 69 bins, so its single look must beat the
+  // weakest average by a margin of 2^ENTRY_SHIFT
   wire [CROSS_W-1:0] entrant_by_weak = best_power_reg * weak_looks_reg;
+  wire [CROSS_W-1:0] weak_margin = {{(CROSS_W - SUM_W) {1'b0}}, weak_sum_reg} << ENTRY_SHIFT;
   wire replace = eval_odd_reg && !detect_reg && !blocked_reg &&
-                 (weak_free_reg || (entrant_by_weak > {{(CROSS_W - SUM_W) {1'b0}}, weak_sum_reg}));
+                 (weak_free_reg || (entrant_by_weak > weak_margin));
   wire empty = clear || reacquire;
 
   reg [ROW_W-1:0] row_next;

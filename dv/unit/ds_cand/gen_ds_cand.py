@@ -38,6 +38,7 @@ D = read_defines()
 CANDS = D["CANDS"]
 M = D["LOOKS"]
 HANDOFF = D["HANDOFF_LOOKS"]
+ENTRY_SHIFT = D["ENTRY_SHIFT"]
 F = D["FLOOR_FRAC"]
 L = D["FLOOR_LEAK"]
 TF = D["THRESH_FRAC"]
@@ -161,7 +162,7 @@ def beat(state, j, clear, reacq, thresh, energy, bins):
                                 weak = i
                     victim = state["cands"][weak]
                     if victim is None or best_p * victim["looks"] > \
-                            victim["sum"]:
+                            victim["sum"] << ENTRY_SHIFT:
                         state["cands"][weak] = {
                             "phase": phase, "bin": best_k, "sum": best_p,
                             "looks": 1, "even": 0}
@@ -296,6 +297,7 @@ def write(records, folder, rng, spacing):
 # candidate passes at M looks when its sum reaches T M floor / 2^(F + 3).
 NOISE = 64
 ENERGY = 512
+BEATS = 2 * (180 + 128 * M) + 100
 
 
 def detections_of(records, channel):
@@ -313,14 +315,15 @@ def single(rng):
     channel.peaks = {(37, 5): 400}
 
     def check(records):
-        # Fill complete at j = 252, entry at t = 165, looks at t = 293, 421
-        # and 549, so detection at j = 2 x 549 + 2
+        # Fill complete at j = 252, entry at t = 165, a look every 128
+        # hypotheses, so detection at the odd half of t = 165 + 128 (M - 1)
         found = detections_of(records, 3)
         expect(len(found) == 1, f"one detection, got {len(found)}")
         j, det = found[0]
-        expect(j == 1100 and det["phase"] == 37 and det["bin"] == 5 and
-               det["sum"] == 1600 and det["looks"] == M, f"detection {found}")
-    return [channel], 1300, "fixed", {}, lambda r: SLOT, check
+        expect(j == 2 * (165 + 128 * (M - 1)) + 2 and det["phase"] == 37 and
+               det["bin"] == 5 and det["sum"] == 400 * M and
+               det["looks"] == M, f"detection {found}")
+    return [channel], BEATS, "fixed", {}, lambda r: SLOT, check
 
 
 def sidelobe(rng):
@@ -328,21 +331,23 @@ def sidelobe(rng):
     channel.peaks = {(20, 5): 250, (37, 5): 1000}
 
     def check(records):
-        # The sidelobe enters at t = 148 and passes at t = 532 (j = 1066);
-        # the peak has three looks by then and is handed off instead
+        # The sidelobe enters at t = 148 and passes at M looks; the peak,
+        # which entered at t = 165, has M - 1 looks by then, is eligible
+        # and is handed off instead
         found = detections_of(records, 1)
         expect(len(found) == 1, f"one detection, got {len(found)}")
         j, det = found[0]
-        expect(j == 1066 and det["phase"] == 37 and det["sum"] == 3000 and
-               det["looks"] == 3, f"handoff {found}")
-    return [channel], 1200, "fixed", {}, lambda r: SLOT, check
+        expect(j == 2 * (148 + 128 * (M - 1)) + 2 and det["phase"] == 37 and
+               det["sum"] == 1000 * (M - 1) and det["looks"] == M - 1,
+               f"handoff {found}")
+    return [channel], BEATS, "fixed", {}, lambda r: SLOT, check
 
 
 def fail_and_merge(rng):
     channel = Channel(rng, 2, 0, NOISE, ENERGY)
     # A weak peak that fails its test, and a strong one whose neighbour in
     # phase and bin is never entered
-    channel.peaks = {(10, -7): 120, (50, 10): 500, (51, 11): 480}
+    channel.peaks = {(10, -7): 150, (50, 10): 500, (51, 11): 480}
     events = {}
 
     def stronger(ch):
@@ -366,19 +371,21 @@ def fail_and_merge(rng):
         found = detections_of(records, 2)
         expect(len(found) == 1, f"one detection, got {found}")
         j, det = found[0]
-        # Entry at t = 178 with 500, then 700 at t = 306, 434 and 562
-        expect(j == 2 * 562 + 2 and det["phase"] == 50 and det["bin"] == 10
-               and det["sum"] == 500 + 3 * 700, f"detection {found}")
+        # Entry at t = 178 with 500, then M - 1 looks of 700
+        expect(j == 2 * (178 + 128 * (M - 1)) + 2 and det["phase"] == 50 and
+               det["bin"] == 10 and det["sum"] == 500 + (M - 1) * 700,
+               f"detection {found}")
         weak = [state for ch, j, _, _, _, _, _, state, _ in records
-                if j == 2 * (10 + 4 * 128) + 2]
-        # It fails with 480 and, as the best bin of its hypothesis, enters
+                if j == 2 * (138 + 128 * (M - 1)) + 2]
+        # It fails below the threshold and, as the best bin of its hypothesis,
+        # enters
         # again at once with one look
         again = [c for c in weak[0]["cands"]
                  if c is not None and (c["phase"], c["bin"]) == (10, -7)]
         expect(len(again) == 1 and again[0]["looks"] == 1 and
-               again[0]["sum"] == 120,
-               "weak candidate not dropped at its fourth look")
-    return [channel], 1300, "fixed", events, lambda r: SLOT, check
+               again[0]["sum"] == 150,
+               "weak candidate not dropped at its last look")
+    return [channel], BEATS, "fixed", events, lambda r: SLOT, check
 
 
 def clear_reacq(rng):
