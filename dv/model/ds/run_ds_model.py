@@ -30,10 +30,9 @@ PULL_RANGE_HZ = 75.0                     # carrier error the pull-in estimate re
 # the synchronizer's dotting run of 8 symbols inside the 64-symbol preamble.
 DEADLINE = ds_channel.PREAMBLE_SYMBOLS - 18
 
-# Symbols from a false handoff to the return to SEARCH. PULL_IN is abandoned
-# after 4 symbols of low prompt power, plus the symbol in progress and the
-# skipped filter history.
-BLIND = 6
+# Symbols from a false handoff to the return to SEARCH when the tracking
+# model's own figures are not drawn
+BLIND = 15
 
 LEAD = (0.0, 200.0)
 TRACK_SYMBOLS = ds_channel.SYNC_END_SYMBOL + 1 + 24
@@ -65,7 +64,7 @@ def draw_trials(count, ebn0_db, seed, mix=True, lead=LEAD):
             trial["ppm"] = RANGE_PPM * rng.choice([-1.0, 1.0])
             trial["quarter"] = True
         if kind == "after_false":
-            trial["forced"] = rng.uniform(-BLIND, 0.0)
+            trial["forced"] = rng.uniform(0.0, 1.0)
         if kind == "after_burst":
             trial["lead"] = rng.uniform(0.0, 20.0)
             trial["gap"] = rng.uniform(*EARLIER_GAP)
@@ -112,11 +111,12 @@ def synthesize(trial, symbols):
 class Control:
     """Handoffs judged against the truth, false ones blind the channel."""
 
-    def __init__(self, trials, targets, blind=BLIND):
+    def __init__(self, trials, targets, blind=None, seed=0):
         count = len(trials)
         self.trials = trials
         self.targets = targets
-        self.blind = blind * HYPS
+        self.blind_symbols = np.array([BLIND]) if blind is None else np.asarray(blind)
+        self.rng = np.random.default_rng(seed)
         self.reacq_at = np.full(count, -1)
         self.forced_at = np.full(count, -1)
         self.events = [[] for _ in range(count)]
@@ -126,10 +126,16 @@ class Control:
             if targets[row] is None:
                 continue
             if "forced" in trial:
-                self.forced_at[row] = int((trial["start"] + trial["forced"] * SPS) / 2)
+                # the false handoff falls within its blind time before the burst
+                blind = self.draw()
+                self.forced_at[row] = int((trial["start"] - trial["forced"] * blind * SPS) / 2)
             if "earlier_end" in trial:
                 self.forced_at[row] = ds_search.WINDOW
                 self.reacq_at[row] = int(trial["earlier_end"] / 2) + HYPS
+
+    def draw(self):
+        """Blind time of one false detection, hypotheses."""
+        return int(self.rng.choice(self.blind_symbols) * HYPS)
 
     def judge(self, row, detection):
         target = self.targets[row]
@@ -148,17 +154,18 @@ class Control:
     def __call__(self, search, t, detected):
         for row in np.flatnonzero(detected):
             kind, info = self.judge(row, search.detections[row][-1])
-            self.events[row].append((t, kind, info))
+            blind = 0 if kind == "hit" else self.draw()
+            self.events[row].append((t, kind, info, blind))
             if kind == "hit":
                 self.success[row] = info
             else:
-                self.reacq_at[row] = t + self.blind
-                self.blinded[row] += self.blind
+                self.reacq_at[row] = t + blind
+                self.blinded[row] += blind
         forced = self.forced_at == t
         if forced.any():
             search.searching[forced] = False
-            early = forced & (self.reacq_at < t)
-            self.reacq_at[early] = t + self.blind
+            for row in np.flatnonzero(forced & (self.reacq_at < t)):
+                self.reacq_at[row] = t + self.draw()
         return self.reacq_at == t + 1
 
 
@@ -168,7 +175,7 @@ def run_batch(job):
     A variant is (exact, constants). Variants of the same quantizer and power
     shifts share their powers.
     """
-    trials, variants, symbols, noise_symbols, tracking = job
+    trials, variants, symbols, noise_symbols, tracking, blind = job
     block = int(16 * SPS)
     if noise_symbols:
         rng = np.random.default_rng(trials[0]["seed"])
@@ -190,7 +197,7 @@ def run_batch(job):
     words = [t["word"] for t in trials]
     searches = [ds_search.Search(len(trials), words, constants, exact=exact)
                 for exact, constants in variants]
-    controls = [Control(trials, targets) for _ in variants]
+    controls = [Control(trials, targets, blind, trials[0]["seed"]) for _ in variants]
     if noise_symbols:
         for search in searches:
             search.statistics = []
@@ -250,7 +257,7 @@ def track_hits(trials, targets, control, search, agc):
 
 
 def run_point(trials, variants=((True, None),), batch=100, workers=4, symbols=None,
-              noise_symbols=0, tracking=False):
+              noise_symbols=0, tracking=False, blind=None):
     """Results of every variant, one list of per-trial summaries each.
 
     With tracking, the first variant's hits are tracked from their handoff
@@ -259,7 +266,7 @@ def run_point(trials, variants=((True, None),), batch=100, workers=4, symbols=No
     """
     symbols = symbols or (TRACK_SYMBOLS if tracking else DEADLINE + 4)
     order = sorted(trials, key=lambda t: t["lead"])
-    jobs = [(order[k:k + batch], variants, symbols, noise_symbols, tracking)
+    jobs = [(order[k:k + batch], variants, symbols, noise_symbols, tracking, blind)
             for k in range(0, len(order), batch)]
     with Pool(workers) as pool:
         parts = pool.map(run_batch, jobs)
@@ -334,13 +341,17 @@ def detection_figures(results, deadline=DEADLINE):
     hits = [r for r in results if r["success"] is not None and r["success"]["symbol"] <= deadline]
     missed = [r for r in results if r not in hits]
     blind = [r for r in missed if r["kind"] == "after_false"
-             or any(2 * t >= r["start"] - BLIND * SPS for t, kind, _ in r["events"] if kind != "hit")]
+             or any(2 * (t + blind) >= r["start"] for t, kind, _, blind in r["events"]
+                    if kind != "hit")]
     symbols = np.array([r["success"]["symbol"] for r in hits])
     phase = np.array([abs(r["success"]["phase_error"]) for r in hits])
     freq = np.array([abs(r["success"]["freq_error"]) for r in hits])
     return dict(total=total, hits=len(hits), missed=len(missed), blind=len(blind),
                 late=len(missed) - len(blind), symbols=symbols, phase=phase, freq=freq,
-                wrong=sum(1 for r in results for _, kind, _ in r["events"] if kind == "wrong"))
+                wrong=sum(1 for r in results for _, kind, _, _ in r["events"] if kind == "wrong"),
+                wrong_phase=sum(1 for r in results for _, kind, info, _ in r["events"]
+                                if kind == "wrong" and abs(info["phase_error"]) > 1.0),
+                noise=sum(1 for r in results for _, kind, _, _ in r["events"] if kind == "noise"))
 
 
 def percentile(values, q):
@@ -363,7 +374,7 @@ def main():
     began = time.time()
     quick = args.quick
     bursts = 100 if quick else 1000
-    noise_channels, noise_symbols = (40, 250) if quick else (800, 1250)
+    noise_channels, noise_symbols = (40, 250) if quick else (640, 1000)
     strong = 40 if quick else 300
     workers = args.workers
 
@@ -371,10 +382,14 @@ def main():
     print("Constants: %s" % ds_search.read_defs())
     print()
 
+    # blind time of a false detection, from the tracking model
+    frames, blind = noise_handoffs(40 if quick else 400, args.seed)
+    starts = frames.mean()
+
     # detection and acquisition at 10 dB
     trials = draw_trials(bursts, 10.0, args.seed)
     exact, floating = run_point(trials, ((True, None), (False, None)), workers=workers,
-                                tracking=True)
+                                tracking=True, blind=blind)
     f = detection_figures(exact)
     g = detection_figures(floating)
     acquired = sum(bool(r["acquired"]) for r in exact)
@@ -384,7 +399,9 @@ def main():
           % (DEADLINE, 100.0 * f["hits"] / f["total"], 100.0 * g["hits"] / g["total"]))
     print("  missed, late detection                  %4d" % f["late"])
     print("  missed, blind after a false detection   %4d" % f["blind"])
-    print("  detections at a wrong cell              %4d" % f["wrong"])
+    print("  detections at a wrong cell              %4d (%d off in code phase)"
+          % (f["wrong"], f["wrong_phase"]))
+    print("  false detections on the noise ahead     %4d" % f["noise"])
     print("  acquired (sync word found by the tracking model)  %6.2f %%"
           % (100.0 * acquired / f["total"]))
     for kind in ("corner", "after_false", "after_burst", "plain"):
@@ -402,14 +419,12 @@ def main():
     noise = [dict(index=k, kind="noise", ebn0=None, seed=args.seed * 7919 + k,
                   word=ds_channel.codes()[k % 16], lead=0.0) for k in range(noise_channels)]
     results = run_point(noise, workers=workers, batch=max(1, noise_channels // workers),
-                        noise_symbols=noise_symbols)[0]
+                        noise_symbols=noise_symbols, blind=blind)[0]
     count = sum(len(r["handoffs"]) for r in results)
     searched = sum(r["searched"] for r in results)
     rate = count / searched
     print("Noise only: %d false detections in %.0f searched symbols, %.2e per symbol"
           % (count, searched, rate))
-    frames, blind = noise_handoffs(40 if quick else 400, args.seed)
-    starts = frames.mean()
     print("  tracking model on %d noise handoffs: %d frame starts, back in SEARCH after"
           " median %.0f, 99th %.0f symbols" % (len(frames), frames.sum(), np.median(blind),
                                                percentile(blind, 99)))
@@ -420,11 +435,13 @@ def main():
     # strong bursts
     for esn0 in (20.0, 30.0, 40.0):
         trials = draw_trials(strong, esn0, args.seed + int(esn0), mix=False, lead=(0.0, 10.0))
-        results = run_point(trials, workers=workers, batch=max(1, strong // workers))[0]
+        results = run_point(trials, workers=workers, batch=max(1, strong // workers),
+                            blind=blind)[0]
         h = detection_figures(results)
-        print("Bursts at %.0f dB Es/N0: %d of %d handed off at the true cell, %d at a wrong cell,"
-              " |code error| 99th %.2f half chips"
-              % (esn0, h["hits"], h["total"], h["wrong"], percentile(h["phase"], 99)))
+        print("Bursts at %.0f dB Es/N0: %d of %d handed off at the true cell, %d at a wrong cell"
+              " (%d off in code phase), |code error| 99th %.2f half chips"
+              % (esn0, h["hits"], h["total"], h["wrong"], h["wrong_phase"],
+                 percentile(h["phase"], 99)))
     print()
 
     # losses
