@@ -251,9 +251,10 @@ RSSI        The power of the channel within 12 kHz (1.25 times the chip
 SNR         Es/N0 of the burst, with Es the energy of one symbol of 64
             chips and N0 the density of the input noise
 TIMESTAMP   The beat count of section 8.1
-INVERTED    1 when the sync word was matched in inverted polarity. A burst
-            sent with zero carrier phase and zero offset is received in the
-            polarity sent.
+INVERTED    1 when the sync word was matched in inverted polarity. The
+            pull-in starts the phase loop from the alternating preamble,
+            whose first symbol it cannot tell from the second, so the loop
+            locks in either polarity whatever the carrier phase sent.
 CRC_ERR     1 when the length, payload and CRC as received do not check
 CLIP        As in section 8.1
 CODE        ``CFG.CODE`` of the beat at which the sync word is decided
@@ -267,7 +268,9 @@ direction and white Gaussian noise at the input. They also hold with
 impulses that the receiver blanks. Ps is the burst power at the input over
 random data and Pband the input noise power within 12 kHz. Unless the row
 says otherwise, Ps is from -50 to -10 dBFS. A field with no row for the
-conditions of a frame is not specified for that frame.
+conditions of a frame is not specified for that frame. INVERTED has no row,
+because either polarity is a correct lock, and the frame's payload is
+decoded the same in both.
 
 =========  ===================================  ==============================
 Field      Conditions                           Bound
@@ -290,8 +293,6 @@ LENGTH,
 CODE,
 CRC_ERR,
 CLIP
-INVERTED   Zero carrier phase and zero offset   Exact, as sent
-           sent
 =========  ===================================  ==============================
 
 The last beat of a symbol at the input is the beat that carries the end of
