@@ -114,29 +114,15 @@ module mtk_ds_track_pull (
   // Prompts of the window, oldest first
   // ==========================================================================
   // The newest prompt sits in slot (pull - 1) mod 8, so the oldest is in
-  // slot pull mod 8.
-  function [P_W-1:0] prompt;
-    input [2:0] offset;
-    reg [2:0] slot;
-    begin
-      slot   = pull[2:0] + offset;
-      prompt = ring[slot*P_W+:P_W];
-    end
-  endfunction
-
-  // Pair of issue m: r1 takes (m + 1, m), r4 takes (m - 3, m - 7)
-  reg [P_W-1:0] newer;
-  reg [P_W-1:0] older;
-
-  always @(*) begin
-    if (issue < R1_TERMS[3:0]) begin
-      newer = prompt(issue[2:0] + 3'd1);
-      older = prompt(issue[2:0]);
-    end else begin
-      newer = prompt(issue[2:0] - 3'd3);
-      older = prompt(issue[2:0] - 3'd7);
-    end
-  end
+  // slot pull mod 8. Pair of issue m: r1 takes (m + 1, m), r4 takes
+  // (m - 3, m - 7).
+  wire             first_terms = (issue < R1_TERMS[3:0]);
+  wire [      2:0] newer_offset = first_terms ? issue[2:0] + 3'd1 : issue[2:0] - 3'd3;
+  wire [      2:0] older_offset = first_terms ? issue[2:0] : issue[2:0] - 3'd7;
+  wire [      2:0] newer_slot = pull[2:0] + newer_offset;
+  wire [      2:0] older_slot = pull[2:0] + older_offset;
+  wire [P_W-1:0] newer = ring[newer_slot*P_W+:P_W];
+  wire [P_W-1:0] older = ring[older_slot*P_W+:P_W];
 
   // ==========================================================================
   // Spin of prompt i, (7 - 2 i) t4 / 8 turn at 2^-20
@@ -173,7 +159,8 @@ module mtk_ds_track_pull (
   wire [SIN_W-1:0] cos_word = spin_cos_index[9] ? -{1'b0, cos_value} : {1'b0, cos_value};
   wire [  V_W-1:0] sin_wide = {{(V_W - SIN_W) {sin_word[SIN_W-1]}}, sin_word};
   wire [  V_W-1:0] cos_wide = {{(V_W - SIN_W) {cos_word[SIN_W-1]}}, cos_word};
-  wire [  P_W-1:0] spun = prompt(issue[2:0]);
+  wire [      2:0] spun_slot = pull[2:0] + issue[2:0];
+  wire [  P_W-1:0] spun = ring[spun_slot*P_W+:P_W];
 
   // ==========================================================================
   // Lane operands
