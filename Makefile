@@ -3,7 +3,7 @@
 # ============================================================================
 
 TOP            := mtk_rx_top
-DS_TOP         := mtk_ds_search
+DS_TOP         := mtk_ds_top
 TOPS           := $(TOP) $(DS_TOP)
 BUILD          := build
 JOBS           ?= $(shell nproc)
