@@ -17,6 +17,7 @@ import numpy as np
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(
     os.path.abspath(__file__)))))
 DEFINE_FILES = ("rtl/mtk_defs.vh", "rtl/mtk_ds_defs.vh")
+ENTRY_COMPARE_W = 20
 
 
 # ============================================================================
@@ -73,6 +74,8 @@ class Config:
         self.looks_m = d["MTK_DS_LOOKS"]
         self.looks_w = d["MTK_DS_LOOKS_W"]
         self.handoff_looks = d["MTK_DS_HANDOFF_LOOKS"]
+        # no define means no margin, the rule without the entry shift
+        self.entry_shift = d.get("MTK_DS_ENTRY_SHIFT", 0)
         self.sum_w = d["MTK_DS_SUM_W"]
         self.floor_frac = d["MTK_DS_FLOOR_FRAC"]
         self.floor_w = d["MTK_DS_FLOOR_W"]
@@ -553,9 +556,14 @@ class SearchModel:
         target = row.cands[weakest]
         if odd_p == even_p:
             self.hits["best bin tie between halves"] += 1
-        if target.valid and best_p * target.looks <= target.sum:
+        entrant_side = best_p * target.looks
+        weakest_side = target.sum << cfg.entry_shift
+        if max(entrant_side, weakest_side) >= 1 << ENTRY_COMPARE_W:
+            raise OverflowError(f"entry comparison past {ENTRY_COMPARE_W} bits")
+        stronger = entrant_side > weakest_side
+        if target.valid and not stronger:
             self.hits["entrant too weak"] += 1
-        if not target.valid or best_p * target.looks > target.sum:
+        if not target.valid or stronger:
             self.hits["entry to a free place" if not target.valid else "entry replacing the weakest"] += 1
             entrant = Candidate()
             entrant.valid = 1

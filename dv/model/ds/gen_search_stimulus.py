@@ -207,6 +207,7 @@ def aligned_phase(cfg, start):
 
 def scenario(name, rng, cfg, codes):
     sym = symbol_beats(cfg)
+    looks = cfg.looks_m
     plans = []
     truth = []
     mode = "random"
@@ -236,15 +237,16 @@ def scenario(name, rng, cfg, codes):
         idle = 0.2
     elif name == "back_to_back":
         num_channels = 4
-        add_burst_plan(2, 12 * sym, [Burst(2 * sym + 40, codes[code_of(2)], 9, 900.0, 14.0)])
+        add_burst_plan(2, (looks + 8) * sym, [Burst(2 * sym + 40, codes[code_of(2)], looks + 5,
+                                                     900.0, 14.0)])
         mode = "round_robin"
     elif name == "random_order":
         num_channels = 8
         for channel in range(8):
             start = int(rng.integers(0, sym)) * 2
             freq = float(rng.uniform(-2400, 2400))
-            add_burst_plan(channel, 10 * sym, [Burst(sym + start, codes[code_of(channel)],
-                                                     9, freq, 16.0)])
+            add_burst_plan(channel, (looks + 6) * sym, [Burst(sym + start, codes[code_of(channel)],
+                                                              looks + 5, freq, 16.0)])
         idle = 0.3
     elif name == "channels_128":
         num_channels = 128
@@ -258,12 +260,12 @@ def scenario(name, rng, cfg, codes):
             freq = [-2250.0, -600.0, 1275.0, 2100.0][channel] + float(rng.uniform(-20, 20))
             if db == 10:
                 burst = Burst(sym // 2 + start, codes[code_of(channel)], 64, freq, 10.0)
-                add_burst_plan(channel, 26 * sym, [burst])
+                add_burst_plan(channel, (looks + 22) * sym, [burst])
             else:
                 noise = STRONG_LSB / math.sqrt(2.0 * 10.0 ** (db / 10.0) / cfg.chips)
                 burst = Burst(sym // 2 + start, codes[code_of(channel)], 64, freq,
                               amplitude=STRONG_LSB)
-                add_burst_plan(channel, 10 * sym, [burst], noise=noise)
+                add_burst_plan(channel, (looks + 6) * sym, [burst], noise=noise)
                 truth[-1] = truth[-1][:4] + (db,)
         idle = 0.1
     elif name == "handoff_10db":
@@ -273,7 +275,7 @@ def scenario(name, rng, cfg, codes):
         for channel in range(8):
             start = sym // 2 + 2 * int(rng.integers(0, sym // 2))
             freq = float(rng.uniform(-2400, 2400))
-            add_burst_plan(channel, 22 * sym, [Burst(start, codes[code_of(channel)], 64, freq,
+            add_burst_plan(channel, (looks + 18) * sym, [Burst(start, codes[code_of(channel)], 64, freq,
                                                      10.0)])
         idle = 0.05
     elif name == "noise_only":
@@ -282,8 +284,9 @@ def scenario(name, rng, cfg, codes):
         idle = 0.1
     elif name == "clear":
         for channel in range(4):
-            plan = add_burst_plan(channel, 9 * sym, [Burst(5 * sym, codes[code_of(channel)],
-                                                          4, 300.0 * channel, 14.0)], thresh=60)
+            plan = add_burst_plan(channel, (looks + 9) * sym,
+                                  [Burst(5 * sym, codes[code_of(channel)], looks + 3,
+                                         300.0 * channel, 14.0)], thresh=60)
             # channel 0: between halves, 1: on an even half with SIDX running on
             # (an odd index), 2: on an even half, 3: two clears in mid-list
             at = {0: 3 * sym, 1: 3 * sym + 1, 2: 3 * sym + 11, 3: 2 * sym + 51}[channel]
@@ -300,29 +303,30 @@ def scenario(name, rng, cfg, codes):
         idle = 0.1
     elif name == "reacq":
         for channel in range(2):
-            burst = Burst(sym, codes[code_of(channel)], 6, 1500.0 - 1200.0 * channel, 18.0)
-            later = Burst(12 * sym + 2, codes[code_of(channel)], 6, -900.0, 18.0)
-            plan = add_burst_plan(channel, 20 * sym, [burst, later])
-            plan.event(9 * sym + 2 * channel + 1, reacq=1)
-            plan.event(9 * sym + 2 * channel + 3, reacq=1)
-        plan = add_burst_plan(2, 12 * sym, [Burst(sym, codes[code_of(2)], 10, 200.0, 18.0)])
+            burst = Burst(sym, codes[code_of(channel)], looks + 2, 1500.0 - 1200.0 * channel, 18.0)
+            later = Burst((looks + 8) * sym + 2, codes[code_of(channel)], looks + 2, -900.0, 18.0)
+            plan = add_burst_plan(channel, (2 * looks + 14) * sym, [burst, later])
+            plan.event((looks + 5) * sym + 2 * channel + 1, reacq=1)
+            plan.event((looks + 5) * sym + 2 * channel + 3, reacq=1)
+        plan = add_burst_plan(2, (looks + 10) * sym, [Burst(sym, codes[code_of(2)], looks + 8,
+                                                           200.0, 18.0)])
         plan.event(4 * sym, reacq=1)
         plan.event(6 * sym + 1, reacq=1)
         idle = 0.1
     elif name == "two_bursts":
         word = codes[code_of(1)]
-        first = Burst(sym // 2, word, 7, 1800.0, 16.0)
-        second = Burst(7 * sym + sym // 2 + 6, word, 7, -1800.0, 16.0)
-        plan = add_burst_plan(1, 16 * sym, [first, second])
-        plan.event(7 * sym + sym // 2, reacq=1)
+        first = Burst(sym // 2, word, looks + 3, 1800.0, 16.0)
+        second = Burst((looks + 3) * sym + sym // 2 + 6, word, looks + 3, -1800.0, 16.0)
+        plan = add_burst_plan(1, (2 * looks + 8) * sym, [first, second])
+        plan.event((looks + 3) * sym + sym // 2, reacq=1)
         mode = "round_robin"
     elif name == "thresholds":
         for channel, thresh in enumerate([0, 8, 24, 40, 80, 255]):
-            bursts = [Burst(3 * sym, codes[code_of(channel)], 8, 450.0 * channel - 1000.0,
+            bursts = [Burst(3 * sym, codes[code_of(channel)], 2 * looks + 4, 450.0 * channel - 1000.0,
                             12.0)] if channel % 2 else []
-            plan = add_burst_plan(channel, 14 * sym, bursts, thresh=thresh)
-            plan.event(7 * sym + 1, thresh=(thresh + 97) % 256)
-            plan.event(7 * sym + 3, reacq=1)
+            plan = add_burst_plan(channel, (2 * looks + 8) * sym, bursts, thresh=thresh)
+            plan.event((looks + 3) * sym + 1, thresh=(thresh + 97) % 256)
+            plan.event((looks + 3) * sym + 3, reacq=1)
         num_channels = 8
         idle = 0.1
     elif name == "reset":
@@ -333,10 +337,10 @@ def scenario(name, rng, cfg, codes):
         truth.clear()
         resets = 3
         idle = 0.05
-    elif name == "events":
+    elif name in ("events", "events_one"):
         # strong bursts under high thresholds fail their tests, and clears and
-        # reacquires land on both halves
-        for channel in range(4):
+        # reacquires land on both halves, on four channels or on one every slot
+        for channel in range(4) if name == "events" else [2]:
             bursts = [Burst(sym // 2 + 2 * channel, codes[code_of(channel)], 30,
                             500.0 * channel - 700.0, [16.0, 22.0, 14.0, 14.0][channel])]
             plan = add_burst_plan(channel, 24 * sym, bursts, thresh=[255, 255, 200, 120][channel])
@@ -348,24 +352,25 @@ def scenario(name, rng, cfg, codes):
                     plan.event(beat, reacq=1)
         truth.clear()
         idle = 0.05
+        mode = "random" if name == "events" else "round_robin"
     elif name == "wrap":
         # one channel on every slot past the sample index wrap, burst across it
         wrap = (1 << cfg.sidx_w) // sym
-        add_burst_plan(0, (wrap + 6) * sym, [Burst((wrap - 4) * sym + 64, codes[code_of(0)], 10,
-                                                   -1100.0, 16.0)])
+        add_burst_plan(0, (wrap + looks) * sym, [Burst((wrap - 4) * sym + 64, codes[code_of(0)],
+                                                       looks + 4, -1100.0, 16.0)])
         mode = "round_robin"
     elif name == "codes":
         num_channels = 8
         for channel in range(8):
             code = (5 * channel + 3) % cfg.codes
-            mf = synthesize(rng, 12 * sym, [Burst(sym + 2 * channel, codes[code], 8,
+            mf = synthesize(rng, (looks + 8) * sym, [Burst(sym + 2 * channel, codes[code], looks + 4,
                                                   250.0 * channel - 900.0, 16.0)], NOISE_LSB)
             plan = Plan(channel, mf, code, 40)
             plans.append(plan)
             truth.append((channel, sym + 2 * channel, aligned_phase(cfg, sym + 2 * channel),
                           round((250.0 * channel - 900.0) / 75.0), 16.0))
             if channel == 7:
-                plan.event(6 * sym, clr=1, code=(code + 1) % cfg.codes)
+                plan.event((looks + 2) * sym, clr=1, code=(code + 1) % cfg.codes)
         idle = 0.2
     else:
         raise SystemExit(f"unknown scenario {name}")
