@@ -156,8 +156,6 @@ def compare_frame(truth, frame, got, score):
         flag("CRC_ERR", int(frame["crc_ok"] == "0"), got["crc_err"])
     elif frame["crc_ok"] == "0" or not exact_payload:
         flag("CRC_ERR", 1, got["crc_err"])
-    if frame["inv_known"] and (not noisy or not got["crc_err"]):
-        flag("INVERTED", frame["inv"], got["inv"])
     if frame["clip"] is not None:
         flag("CLIP", frame["clip"], got["clip"])
 
@@ -234,8 +232,10 @@ def check(directory):
     if truth.get("ebn0") is not None:
         print("  Eb/N0 %.1f dB: Q(sqrt(2 Eb/N0)) %.3e, limit (1 dB) %.3e" % (
             truth["ebn0"], truth["ber_theory"], truth["ber_limit"]))
-    for name in ("RSSI", "FREQ", "SNR", "TIMESTAMP", "CODE", "LENGTH", "CRC_ERR", "INVERTED",
-                 "CLIP"):
+    # INVERTED has no bound, either polarity being a correct lock
+    print("  INVERTED in %d of %d delivered frames" % (
+        sum(1 for f in delivered if f["matches"][0]["inv"]), len(delivered)))
+    for name in ("RSSI", "FREQ", "SNR", "TIMESTAMP", "CODE", "LENGTH", "CRC_ERR", "CLIP"):
         entry = score.fields.get(name)
         if entry is None:
             print("  header %-9s not checked" % name)

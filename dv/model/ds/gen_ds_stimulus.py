@@ -239,7 +239,6 @@ def build(name, seed):
                 ch=ch, code=burst.code, start=float(wave.start), length=burst.length,
                 crc_ok=crc_ok, inv=int(burst.inverted), sync_end=sync_end, crc_end=crc_end,
                 payload=burst.payload.hex(), absent=bool(absent), reason=burst.reason,
-                inv_known=bool(burst.phase == 0.0 and burst.freq == 0.0),
                 clip=clip, freq=burst.freq, ppm=burst.ppm, level=burst.level,
                 ebn0=None if math.isinf(ebn0) else ebn0, limits=limits, epoch=0,
                 kind=burst.kind, sent_symbols=last_symbol + 1))
