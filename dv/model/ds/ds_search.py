@@ -175,11 +175,9 @@ def powers_float(d):
 class Search:
     """Code search of many channels, one hypothesis of all of them per step.
 
-    exact selects the integer search of the algorithm document; otherwise
+    exact selects the integer search of the algorithm document. Otherwise
     the line is not quantized, the transform is float and the floor and
-    powers keep their fractions. control, when given, is called after every
-    hypothesis with (search, t, detected) and returns a boolean mask of the
-    channels that take a REACQ at the next hypothesis.
+    powers keep their fractions. Handoffs are appended to detections.
     """
 
     def __init__(self, count, words, constants=None, exact=True):

@@ -370,6 +370,8 @@ def main():
     parser.add_argument("--quick", action="store_true", help="smoke run of about 2 minutes")
     parser.add_argument("--workers", type=int, default=4)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--only", choices=("acquisition", "noise", "strong", "losses"),
+                        help="one group of figures")
     args = parser.parse_args()
     began = time.time()
     quick = args.quick
@@ -383,11 +385,22 @@ def main():
     print()
 
     # blind time of a false detection, from the tracking model
-    frames, blind = noise_handoffs(40 if quick else 400, args.seed)
-    starts = frames.mean()
+    if args.only in (None, "acquisition", "noise", "strong"):
+        frames, blind = noise_handoffs(40 if quick else 400, args.seed)
+    if args.only in (None, "acquisition"):
+        acquisition(args.seed, bursts, blind, workers)
+    if args.only in (None, "noise"):
+        noise_figures(args.seed, noise_channels, noise_symbols, blind, frames, workers)
+    if args.only in (None, "strong"):
+        strong_figures(args.seed, strong, blind, workers)
+    if args.only in (None, "losses"):
+        loss_figures(args.seed, quick, workers)
+    print("Run time %.0f s" % (time.time() - began))
 
-    # detection and acquisition at 10 dB
-    trials = draw_trials(bursts, 10.0, args.seed)
+
+def acquisition(seed, bursts, blind, workers):
+    """Detection, misses, acquisition and handoff errors at 10 dB."""
+    trials = draw_trials(bursts, 10.0, seed)
     exact, floating = run_point(trials, ((True, None), (False, None)), workers=workers,
                                 tracking=True, blind=blind)
     f = detection_figures(exact)
@@ -415,8 +428,10 @@ def main():
     print("  handoff |carrier error| 99th            %.1f Hz" % percentile(f["freq"], 99))
     print()
 
-    # noise only
-    noise = [dict(index=k, kind="noise", ebn0=None, seed=args.seed * 7919 + k,
+
+def noise_figures(seed, noise_channels, noise_symbols, blind, frames, workers):
+    """False detections on noise and the false frame starts they cause."""
+    noise = [dict(index=k, kind="noise", ebn0=None, seed=seed * 7919 + k,
                   word=ds_channel.codes()[k % 16], lead=0.0) for k in range(noise_channels)]
     results = run_point(noise, workers=workers, batch=max(1, noise_channels // workers),
                         noise_symbols=noise_symbols, blind=blind)[0]
@@ -428,13 +443,16 @@ def main():
     print("  tracking model on %d noise handoffs: %d frame starts, back in SEARCH after"
           " median %.0f, 99th %.0f symbols" % (len(frames), frames.sum(), np.median(blind),
                                                percentile(blind, 99)))
-    print("  false frame starts per 100,000 noise symbols  %.2e (%.2e x %.3f x 1e5)"
-          % (rate * starts * 1e5, rate, starts))
+    starts = max(frames.sum(), 3) / len(frames)
+    print("  false frame starts per 100,000 noise symbols  %s %.2e (%.2e x %.4f x 1e5)"
+          % ("below" if frames.sum() < 3 else "about", rate * starts * 1e5, rate, starts))
     print()
 
-    # strong bursts
+
+def strong_figures(seed, strong, blind, workers):
+    """Handoffs of strong bursts (code sidelobes)."""
     for esn0 in (20.0, 30.0, 40.0):
-        trials = draw_trials(strong, esn0, args.seed + int(esn0), mix=False, lead=(0.0, 10.0))
+        trials = draw_trials(strong, esn0, seed + int(esn0), mix=False, lead=(0.0, 10.0))
         results = run_point(trials, workers=workers, batch=max(1, strong // workers),
                             blind=blind)[0]
         h = detection_figures(results)
@@ -444,8 +462,10 @@ def main():
                  percentile(h["phase"], 99)))
     print()
 
-    # losses
-    trials = draw_trials(40 if quick else 200, 10.0, args.seed + 99, mix=False, lead=(0.0, 2.0))
+
+def loss_figures(seed, quick, workers):
+    """Loss of the search by item."""
+    trials = draw_trials(40 if quick else 200, 10.0, seed + 99, mix=False, lead=(0.0, 2.0))
     with Pool(workers) as pool:
         parts = pool.map(cell_ratios, [trials[k::workers] for k in range(workers)])
     ratios = np.concatenate(parts, axis=1)
@@ -457,7 +477,6 @@ def main():
     print("  scalloping                      %.2f / %.2f" % (scallop_worst, scallop_mean))
     print("  half-chip grid                  %.2f / %.2f" % (grid_worst, grid_mean))
     print()
-    print("Run time %.0f s" % (time.time() - began))
 
 
 if __name__ == "__main__":
