@@ -543,7 +543,8 @@ class SearchModel:
         for cand in row.cands:
             near_phase = (cand.phase - phase) % cfg.phase_mod in (0, 1, cfg.phase_mod - 1)
             if cand.valid and near_phase and abs(cand.bin - best_k) <= 1:
-                self.hits["entrant blocked" if cand.phase == phase else "entrant blocked, next phase"] += 1
+                name = "entrant blocked" if cand.phase == phase else "entrant blocked, next phase"
+                self.hits[name] += 1
                 return None
         weakest = None
         for index, cand in enumerate(row.cands):
@@ -564,7 +565,8 @@ class SearchModel:
         if target.valid and not stronger:
             self.hits["entrant too weak"] += 1
         if not target.valid or stronger:
-            self.hits["entry to a free place" if not target.valid else "entry replacing the weakest"] += 1
+            name = "entry replacing the weakest" if target.valid else "entry to a free place"
+            self.hits[name] += 1
             entrant = Candidate()
             entrant.valid = 1
             entrant.phase = phase
@@ -629,7 +631,8 @@ def self_check(trials=400, seed=1):
         bins, _ = half_hypothesis(cfg, tw, x_i, x_q, word, half)
         for k, p in bins:
             exact = abs(padded[k % 128]) ** 2 / (1 << cfg.power_shift)
-            if abs(math.sqrt(p) - math.sqrt(exact)) > 2 * bound / math.sqrt(1 << cfg.power_shift) + 1:
+            margin = 2 * bound / math.sqrt(1 << cfg.power_shift) + 1
+            if abs(math.sqrt(p) - math.sqrt(exact)) > margin:
                 misplaced += 1
     print(f"bins of both halves outside the bound: {misplaced}")
     return worst <= bound and misplaced == 0

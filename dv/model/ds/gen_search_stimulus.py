@@ -275,8 +275,8 @@ def scenario(name, rng, cfg, codes):
         for channel in range(8):
             start = sym // 2 + 2 * int(rng.integers(0, sym // 2))
             freq = float(rng.uniform(-2400, 2400))
-            add_burst_plan(channel, (looks + 18) * sym, [Burst(start, codes[code_of(channel)], 64, freq,
-                                                     10.0)])
+            burst = Burst(start, codes[code_of(channel)], 64, freq, 10.0)
+            add_burst_plan(channel, (looks + 18) * sym, [burst])
         idle = 0.05
     elif name == "noise_only":
         for channel in range(4):
@@ -322,8 +322,9 @@ def scenario(name, rng, cfg, codes):
         mode = "round_robin"
     elif name == "thresholds":
         for channel, thresh in enumerate([0, 8, 24, 40, 80, 255]):
-            bursts = [Burst(3 * sym, codes[code_of(channel)], 2 * looks + 4, 450.0 * channel - 1000.0,
-                            12.0)] if channel % 2 else []
+            freq = 450.0 * channel - 1000.0
+            bursts = [Burst(3 * sym, codes[code_of(channel)], 2 * looks + 4, freq, 12.0)] \
+                if channel % 2 else []
             plan = add_burst_plan(channel, (2 * looks + 8) * sym, bursts, thresh=thresh)
             plan.event((looks + 3) * sym + 1, thresh=(thresh + 97) % 256)
             plan.event((looks + 3) * sym + 3, reacq=1)
@@ -363,8 +364,8 @@ def scenario(name, rng, cfg, codes):
         num_channels = 8
         for channel in range(8):
             code = (5 * channel + 3) % cfg.codes
-            mf = synthesize(rng, (looks + 8) * sym, [Burst(sym + 2 * channel, codes[code], looks + 4,
-                                                  250.0 * channel - 900.0, 16.0)], NOISE_LSB)
+            burst = Burst(sym + 2 * channel, codes[code], looks + 4, 250.0 * channel - 900.0, 16.0)
+            mf = synthesize(rng, (looks + 8) * sym, [burst], NOISE_LSB)
             plan = Plan(channel, mf, code, 40)
             plans.append(plan)
             truth.append((channel, sym + 2 * channel, aligned_phase(cfg, sym + 2 * channel),

@@ -284,6 +284,7 @@ module tb_ds_search #(
       if (beat_idle[n] < 0) begin
         repeat ($urandom_range(3 * SLOT, 1)) @(posedge clk);
         rst_n <= 1'b0;
+        $display("reset at cycle %0d, before beat %0d", cycle, n);
         repeat ($urandom_range(3, 1)) @(posedge clk);
         rst_n <= 1'b1;
         resets++;
