@@ -41,7 +41,6 @@ BLOCK = 32                                # beats per model step
 BUFFER = 1024                             # matched-filter history per burst
 
 SEARCH, PULL_IN, TRACK, FRAME = 0, 1, 2, 3
-STATE_NAMES = ("SEARCH", "PULL_IN", "TRACK", "FRAME")
 
 # Tracking constants. Gains are per symbol: DLL in chips per unit of the
 # normalised discriminator (proportional) and chips per symbol per unit
@@ -284,7 +283,6 @@ def track(samples, handoff, code, symbols, truth=None, params=None, fixed=False)
         return hz - np.asarray(truth["freq_hz"])[index]
 
     def symbol_step(index, period):
-        nonlocal word, rotation
         processed[index] += 1
         symbol = processed[index]
 
@@ -438,7 +436,6 @@ def track(samples, handoff, code, symbols, truth=None, params=None, fixed=False)
 
     def load(done, centre):
         """Frequency and phase from the last prompts into the derotator."""
-        nonlocal word, rotation
         order = (pull_count[done, None] - p["pull_prompts"] + np.arange(p["pull_prompts"])) % p["pull_prompts"]
         z = prompts[done[:, None], order] * (-1.0) ** np.arange(p["pull_prompts"])
         r1 = (z[:, 1:] * np.conj(z[:, :-1])).sum(1)
@@ -731,8 +728,15 @@ def figures(quick=False, echo=False):
     """Tracking figures as rows of (name, value, target)."""
     bursts = 100 if quick else 1000
     rows = Rows(echo)
+    ber_figures(bursts, rows)
+    tracking_figures(bursts, rows)
+    noise_figures(bursts, rows)
+    pll_figures(quick, rows)
+    return rows
 
-    # bit error rate over the full offset range, then at the extremes
+
+def ber_figures(bursts, rows):
+    """Bit error rate over the full offset range, then at the extremes."""
     for ebn0 in (4, 5, 6, 7, 8):
         if ebn0 == 6:
             point, fixed_point = run_point(40 + ebn0, bursts, 6.0, fixed=(False, True))
@@ -765,7 +769,10 @@ def figures(quick=False, echo=False):
                                        np.nanpercentile(np.abs(point["code_last"]), 99)),
                  "report"))
 
-    # pull-in, residual carrier and code error at 10 dB
+
+
+def tracking_figures(bursts, rows):
+    """Pull-in, residual carrier and code error at 10 dB."""
     point = run_point(60, bursts, 10.0, phase_slip=0.1)
     pull = point["pull_in"][point["pull_in"] >= 0]
     rows.append(("Frames found at 10 dB after handoff", "%.4f" % point["sync"].mean(), ">= 0.99"))
@@ -781,7 +788,10 @@ def figures(quick=False, echo=False):
                  "%.3f / %.3f chip" % (np.sqrt(np.nanmean(point["code_error"] ** 2)),
                                        np.nanpercentile(last, 99)), "report"))
 
-    # noise-only handoffs
+
+
+def noise_figures(bursts, rows):
+    """Handoffs of noise alone."""
     point = run_point(70, bursts, 10.0, noise_only=True, run_symbols=160)
     reasons = point["end_reason"]
     rows.append(("False frame starts, noise handoffs", "%d of %d" % (point["sync"].sum(), len(reasons)),
@@ -793,13 +803,15 @@ def figures(quick=False, echo=False):
                  "%d / %d / %d symbols" % (np.median(blind), np.percentile(blind, 99), blind.max()),
                  "report"))
 
-    # decision PLL at 150 baud
+
+
+def pll_figures(quick, rows):
+    """Hold range of the decision PLL at 150 baud."""
     freqs = np.arange(0.0, 21.0, 1.0)
     held = pll_hold(freqs, 10.0, trials=10 if quick else 50)
     rows.append(("PLL hold at 10 dB, all trials held up to",
                  "%.0f Hz" % freqs[np.argmin(held >= 1.0) - 1] if (held < 1).any() else ">= 20 Hz",
                  "report"))
-    return rows
 
 
 def main():
