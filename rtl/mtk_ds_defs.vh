@@ -58,16 +58,17 @@
 // ----------------------------------------------------------------------------
 `define MTK_DS_CANDS          8
 `define MTK_DS_CAND_IDX_W     3
-`define MTK_DS_LOOKS          4
+`define MTK_DS_LOOKS          7
 `define MTK_DS_LOOKS_W        3
-`define MTK_DS_HANDOFF_LOOKS  2
+`define MTK_DS_HANDOFF_LOOKS  5
+`define MTK_DS_ENTRY_SHIFT    1
 `define MTK_DS_SUM_W          19
 `define MTK_DS_FLOOR_FRAC     4
 `define MTK_DS_FLOOR_W        20
 `define MTK_DS_FLOOR_LEAK     8
 `define MTK_DS_THRESH_W       8
 `define MTK_DS_THRESH_FRAC    3
-`define MTK_DS_THRESH_RESET   8'd40
+`define MTK_DS_THRESH_RESET   8'd47
 
 // ----------------------------------------------------------------------------
 // Search bank row, one per channel
