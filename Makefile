@@ -89,6 +89,7 @@ mutants-draw:
 # ----------------------------------------------------------------------------
 formal:
 	cd formal/ctx && sby -f ctx.sby
+	cd formal/ds_search && sby -j $(JOBS) -f ds_search.sby
 
 # ----------------------------------------------------------------------------
 # Line and branch coverage of the RTL
