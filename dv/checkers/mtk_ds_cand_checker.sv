@@ -160,6 +160,15 @@ module mtk_ds_cand_checker #(
   assert property (pipe[DECIDE] && eval_odd |-> fresh_ok)
   else $error("mtk_ds_cand: hypothesis evaluated twice at %0t", $time);
 
+  a_half_parity :
+  assert property (pipe[DECIDE] |-> !(eval_even && eval_odd) && (!eval_even || index[0]) &&
+      (!eval_odd || !index[0]))
+  else $error("mtk_ds_cand: half evaluated on a beat of the other parity at %0t", $time);
+
+  a_even_once :
+  assert property (pipe[DECIDE] && eval_even |-> !even_open[channel] || (even_hyp[channel] != hypothesis))
+  else $error("mtk_ds_cand: even half evaluated twice at %0t", $time);
+
   a_detect_on_odd :
   assert property (pipe[DECIDE + 1] && m_det |-> $past(eval_odd))
   else $error("mtk_ds_cand: detection on a beat without an evaluated odd half at %0t", $time);

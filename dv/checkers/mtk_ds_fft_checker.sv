@@ -14,6 +14,7 @@ module mtk_ds_fft_checker #(
     input wire                                   select_valid,
     input wire                                   wide_valid,
     input wire                                   x_valid,
+    input wire [                              3:0] x_tau,
     input wire                                   m_start,
     input wire [              `MTK_DS_TAG_W-1:0] m_tag,
     input wire [              `MTK_DS_LANES-1:0] m_bin_valid,
@@ -97,6 +98,11 @@ module mtk_ds_fft_checker #(
   assert property ((m_bin_valid != '0) |-> in_window)
   else $error("mtk_ds_fft: bin outside the 16 cycles after m_start at %0t", $time);
 
+  // The last butterfly carries the points of a beat in tau order
+  a_output_tau :
+  assert property (x_valid |-> (history[X_START] ? (x_tau == 4'd0) : (x_tau == $past(x_tau) + 4'd1)))
+  else $error("mtk_ds_fft: last butterfly out of tau order at %0t", $time);
+
   a_control_known :
   assert property (!$isunknown({m_start, m_bin_valid}))
   else $error("mtk_ds_fft: unknown m_start or m_bin_valid at %0t", $time);
@@ -159,6 +165,7 @@ bind mtk_ds_fft mtk_ds_fft_checker #(
     .select_valid(select_active_reg),
     .wide_valid  (wide_ctl[CTL_VALID]),
     .x_valid     (x_ctl[CTL_VALID]),
+    .x_tau       (x_tau),
     .m_start     (m_start),
     .m_tag       (m_tag),
     .m_bin_valid (m_bin_valid),

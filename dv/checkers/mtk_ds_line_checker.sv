@@ -18,11 +18,14 @@ module mtk_ds_line_checker #(
     input wire                     m_valid,
     input wire                     array_en,
     input wire                     array_we,
-    input wire [       ADDR_W-1:0] array_addr
+    input wire [       ADDR_W-1:0] array_addr,
+    input wire [8*2*`MTK_DS_Q_W-1:0] array_wmask
 );
 
   localparam SLOT = `MTK_SLOT_CYCLES;
   localparam ROW_SEL_W = 3;
+  localparam ROW_SAMPLES = 8;
+  localparam SAMPLE_W = 2 * `MTK_DS_Q_W;
   localparam DEPTH = (LINE_LAT > SLOT) ? LINE_LAT : SLOT;
 
   default clocking @(posedge clk);
@@ -59,6 +62,23 @@ module mtk_ds_line_checker #(
 
   always @(posedge clk) begin
     if (s_valid) channel_reg <= s_tag[CH_ADDR_W-1:0];
+  end
+
+  // Row and byte of line sample j / 2, sub-line of hypothesis t
+  wire [`MTK_SIDX_W-2:0] s_sample = s_index[`MTK_SIDX_W-1:1];
+  wire [`MTK_SIDX_W-2:0] s_hypothesis = s_sample - {{(`MTK_SIDX_W - 2) {1'b0}}, !s_index[0]};
+  reg  [ROW_SEL_W:0] write_row_reg;
+  reg  [ROW_SEL_W-1:0] write_byte_reg;
+  reg                read_parity_reg;
+  reg  [ROW_SEL_W-1:0] first_row_reg;
+
+  always @(posedge clk) begin
+    if (s_valid) begin
+      write_row_reg   <= {s_sample[0], s_sample[6:4]};
+      write_byte_reg  <= s_sample[3:1];
+      read_parity_reg <= s_hypothesis[0];
+    end
+    if (history[READ_PHASE]) first_row_reg <= array_addr[ROW_SEL_W-1:0];
   end
 
   // ==========================================================================
@@ -108,6 +128,20 @@ module mtk_ds_line_checker #(
       (array_addr == {previous_addr_reg[ADDR_W-1:ROW_SEL_W], next_row}))
   else $error("mtk_ds_line: read rows out of turn at %0t", $time);
 
+  a_write_place :
+  assert property (array_write |-> (array_addr == {channel_reg, write_row_reg}) &&
+      (array_wmask == ({{(ROW_SAMPLES - 1) * SAMPLE_W{1'b0}}, {SAMPLE_W{1'b1}}} << (write_byte_reg * SAMPLE_W))))
+  else $error("mtk_ds_line: sample written to the wrong row or byte at %0t", $time);
+
+  a_read_subline :
+  assert property (array_read |-> (array_addr[ROW_SEL_W] == read_parity_reg))
+  else $error("mtk_ds_line: window read from the other sub-line at %0t", $time);
+
+  a_read_all_rows :
+  assert property (history[READ_PHASE+READS] |->
+      (previous_addr_reg[ROW_SEL_W-1:0] + 1'b1 == first_row_reg))
+  else $error("mtk_ds_line: the reads of a slot missed a row at %0t", $time);
+
   // ==========================================================================
   // Control known
   // ==========================================================================
@@ -136,5 +170,6 @@ bind mtk_ds_line mtk_ds_line_checker #(
     .m_valid   (m_valid),
     .array_en  (array_en),
     .array_we  (array_we),
-    .array_addr(array_addr)
+    .array_addr (array_addr),
+    .array_wmask(array_wmask)
 );
