@@ -536,11 +536,12 @@ def track(samples, handoff, code, symbols, truth=None, params=None, fixed=False)
 # ----------------------------------------------------------------------------
 
 def make_batch(seed, count, ebn0_db, freq_hz=None, ppm=None, payload=16, noise_only=False,
-               phase_slip=0.0, bin_spread=20.0, symbols=None):
+               phase_slip=0.0, bin_spread=20.0, symbols=None, handoff_symbols=(2, 16)):
     """AGC-level inputs, handoffs and truth of a batch of bursts.
 
     freq_hz and ppm None draw each burst uniformly over the specification's
-    range. The handoff lands 2 to 16 symbols into the preamble, on the line
+    range. The handoff lands handoff_symbols (first, last) into the preamble,
+    by default 2 to 16 symbols, on the line
     sample nearest the end of a symbol (or one half chip off with
     probability phase_slip), with the bin nearest the offset plus a uniform
     error of up to bin_spread Hz.
@@ -561,7 +562,7 @@ def make_batch(seed, count, ebn0_db, freq_hz=None, ppm=None, payload=16, noise_o
             x = ds_channel.synthesize(beats, [], rng)[0]
         chip = SAMPLES_PER_CHIP / (1 + clock * 1e-6)
         chip0 = burst.start + ds_channel.FILTER_DELAY
-        at = int(rng.integers(2, 17))
+        at = int(rng.integers(handoff_symbols[0], handoff_symbols[1] + 1))
         last = chip0 + (CHIPS * at + CHIPS - 1) * chip
         t = int(np.round(last / 2)) + (rng.choice([-1, 1]) if rng.uniform() < phase_slip else 0)
         handoff["index"].append(2 * t + 2)
@@ -730,6 +731,7 @@ def figures(quick=False, echo=False):
     rows = Rows(echo)
     ber_figures(bursts, rows)
     tracking_figures(bursts, rows)
+    deadline_figures(rows)
     noise_figures(bursts, rows)
     pll_figures(quick, rows)
     return rows
@@ -788,6 +790,13 @@ def tracking_figures(bursts, rows):
                  "%.3f / %.3f chip" % (np.sqrt(np.nanmean(point["code_error"] ** 2)),
                                        np.nanpercentile(last, 99)), "report"))
 
+
+
+def deadline_figures(rows, symbols=(42, 43, 44, 45, 46), bursts=40):
+    """Frames found at 10 dB when the handoff follows a late preamble symbol."""
+    found = [run_point(at, bursts, 10.0, handoff_symbols=(at, at))["sync"].mean() for at in symbols]
+    rows.append(("Frames found, handoff after preamble symbol %s" % ", ".join(map(str, symbols)),
+                 " / ".join("%.2f" % value for value in found), "report"))
 
 
 def noise_figures(bursts, rows):
