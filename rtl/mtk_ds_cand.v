@@ -231,6 +231,9 @@ module mtk_ds_cand #(
   // ==========================================================================
   // Row of the beat, reset state on a clear
   // ==========================================================================
+  // A REACQ also restarts the fill count. The line then holds samples that
+  // the derotator turned with the word of the abandoned detection, and a
+  // window over them would enter its candidate one or two bins off.
   reg [ROW_W-1:0] row_reg;
 
   always @(posedge clk) begin
@@ -238,6 +241,9 @@ module mtk_ds_cand #(
       if (stream_tag_reg[`MTK_TAG_CLR]) begin
         row_reg                      <= {ROW_W{1'b0}};
         row_reg[`MTK_DS_ROW_SEARCHING] <= 1'b1;
+      end else if (stream_tag_reg[`MTK_TAG_REACQ]) begin
+        row_reg                   <= rd_data;
+        row_reg[`MTK_DS_ROW_FILL] <= {FILL_W{1'b0}};
       end else begin
         row_reg <= rd_data;
       end

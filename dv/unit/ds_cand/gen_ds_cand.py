@@ -74,6 +74,8 @@ def beat(state, j, clear, reacq, thresh, energy, bins):
         state = dict(state)
         state["cands"] = [None if c is None else dict(c)
                           for c in state["cands"]]
+        if reacq:
+            state["fill"] = 0
     odd_j = j & 1
     t = ((j - 1) // 2 if odd_j else (j - 2) // 2) % (1 << 15)
     phase = t % 128
@@ -399,7 +401,7 @@ def clear_reacq(rng):
                 expect(all(c is None for c in state["cands"]),
                        f"list not empty at j = {j}")
             if j == 700:
-                expect(state["fill"] == 127, "REACQ kept the fill count")
+                expect(state["fill"] == 1, "REACQ at even j restarts the fill count")
             if j == 901 and clear:
                 expect(state["fill"] == 0 and state["floor"] == 0,
                        "CLR at odd j restarts fill and floor")
