@@ -351,7 +351,10 @@ def detection_figures(results, deadline=DEADLINE):
                 wrong=sum(1 for r in results for _, kind, _, _ in r["events"] if kind == "wrong"),
                 wrong_phase=sum(1 for r in results for _, kind, info, _ in r["events"]
                                 if kind == "wrong" and abs(info["phase_error"]) > 1.0),
-                noise=sum(1 for r in results for _, kind, _, _ in r["events"] if kind == "noise"))
+                noise=sum(1 for r in results for _, kind, _, _ in r["events"] if kind == "noise"),
+                wrong_worst=max([abs(info["phase_error"]) for r in results
+                                 for _, kind, info, _ in r["events"] if kind == "wrong"],
+                                default=0.0))
 
 
 def percentile(values, q):
@@ -457,8 +460,8 @@ def strong_figures(seed, strong, blind, workers):
                             blind=blind)[0]
         h = detection_figures(results)
         print("Bursts at %.0f dB Es/N0: %d of %d handed off at the true cell, %d at a wrong cell"
-              " (%d off in code phase), |code error| 99th %.2f half chips"
-              % (esn0, h["hits"], h["total"], h["wrong"], h["wrong_phase"],
+              " (%d off in code phase, at most %.2f half chips), |code error| 99th %.2f half chips"
+              % (esn0, h["hits"], h["total"], h["wrong"], h["wrong_phase"], h["wrong_worst"],
                  percentile(h["phase"], 99)))
     print()
 
