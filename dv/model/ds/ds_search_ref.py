@@ -407,10 +407,10 @@ class SearchModel:
         if half == 1:
             written = (j // 2) % cfg.t_mod
             self.write_line(channel, written, mf_i, mf_q)
-            row.fill = 1 if clr else min(row.fill + 1, cfg.fill_full)
+            row.fill = 1 if clr or reacq else min(row.fill + 1, cfg.fill_full)
             counts[written] = row.fill
             counts.pop((written - 4) % cfg.t_mod, None)
-        elif clr:
+        elif clr or reacq:
             row.fill = 0
 
         # despread window and its two views
