@@ -89,8 +89,10 @@ module mtk_ds_cand_checker #(
   assert property (wr_en |-> wr_addr == $past(s_tag[ADDR_W-1:0], WRITE))
   else $error("mtk_ds_cand: row written to another channel at %0t", $time);
 
+  // A reset between the read and the write cancels the write
   a_read_to_write :
-  assert property (pipe[ROW_READ] |-> bank_rd_en ##(WRITE - ROW_READ) wr_en)
+  assert property ((up_count_reg > ROW_READ) && pipe[ROW_READ] |->
+                   bank_rd_en ##(WRITE - ROW_READ) (wr_en || (up_count_reg < WRITE - ROW_READ)))
   else $error("mtk_ds_cand: row not written back in time at %0t", $time);
 
   initial begin
