@@ -61,7 +61,7 @@ class mtk_axis_sink;
     end
   endtask
 
-  function void take_word(bit [31:0] data, bit [3:0] keep, bit last);
+  virtual function void take_word(bit [31:0] data, bit [3:0] keep, bit last);
     int        index;
     int        length;
     int        total;
@@ -121,7 +121,7 @@ class mtk_axis_sink;
     end
   endfunction
 
-  function void finish_frame();
+  virtual function void finish_frame();
     mtk_frame frame;
     int       length;
     frame           = new();

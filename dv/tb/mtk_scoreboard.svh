@@ -208,7 +208,7 @@ class mtk_scoreboard;
   // ==========================================================================
   // Register writes of the stimulus
   // ==========================================================================
-  function void note_config(bit [15:0] addr, bit [31:0] data);
+  virtual function void note_config(bit [15:0] addr, bit [31:0] data);
     int channel;
     if (addr == `MTK_REG_IRQ_ENABLE) begin
       irq_enable = data[2:0];
@@ -228,7 +228,7 @@ class mtk_scoreboard;
     end
   endfunction
 
-  function void note_reset();
+  virtual function void note_reset();
     epoch++;
     delivered_since_reset = 0;
     irq_enable            = 3'b000;

@@ -2,6 +2,7 @@
 // mtk_tb_pkg.sv : classes of the top-level testbench
 // ============================================================================
 `include "mtk_defs.vh"
+`include "mtk_ds_defs.vh"
 
 package mtk_tb_pkg;
 
@@ -21,5 +22,10 @@ package mtk_tb_pkg;
   `include "mtk_env.svh"
   `include "mtk_reg_item.svh"
   `include "mtk_directed_tests.svh"
+  `include "mtk_ds_frame.svh"
+  `include "mtk_ds_scoreboard.svh"
+  `include "mtk_ds_sink.svh"
+  `include "mtk_ds_env.svh"
+  `include "mtk_ds_directed_tests.svh"
 
 endpackage
