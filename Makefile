@@ -12,7 +12,7 @@ ONLY           ?=
 include tools/flow.mk
 
 UNIT_LISTS     := $(sort $(wildcard dv/unit/*/tests.list))
-TOP_LISTS      := $(wildcard dv/top/tests.list)
+TOP_LISTS      := $(wildcard dv/top/tests.list dv/top_ds/tests.list)
 
 .PHONY: ci all lint lint-verilator mutants mutants-draw lint-slang test test-unit test-top elab \
         formal synth synth-rx synth-ds pnr pnr-synth pnr-layout pnr-equiv gate-sim coverage mutants \
