@@ -37,8 +37,7 @@ UNITS = [
     ("ds_line_fft",  ["mtk_ds_line.v", "mtk_ds_fft.v",
                       "mtk_ds_fft_rotate.v", "mtk_ds_fft_butterfly.v",
                       "mtk_ds_fft_swap.v", "mtk_ds_fft_power.v"],      "ds_fft"),
-    ("ds_cand",      ["mtk_ds_cand.v", "mtk_ds_cand_stream.v",
-                      "mtk_ds_search.v"],                            "ds_cand"),
+    ("ds_cand",      ["mtk_ds_cand.v", "mtk_ds_cand_stream.v"],    "ds_cand"),
     ("ds_track",     ["mtk_ds_track.v", "mtk_ds_track_corr.v",
                       "mtk_ds_track_symbol.v", "mtk_ds_track_pull.v"], "ds_track"),
 ]
