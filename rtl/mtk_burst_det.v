@@ -5,7 +5,8 @@
 
 module mtk_burst_det #(
     parameter NUM_CHANNELS = 128,
-    parameter TAG_W        = `MTK_TAG_W
+    parameter TAG_W        = `MTK_TAG_W,
+    parameter OFFSET_9K6   = 19444
 ) (
     input  wire                     clk,
     input  wire                     rst_n,
@@ -52,7 +53,7 @@ module mtk_burst_det #(
   localparam signed [SUM_W-1:0] LOG2_STEP = 18'sd771;
   localparam signed [SUM_W-1:0] GAIN_STEP = 18'sd1541;
   localparam signed [SUM_W-1:0] FULL_SCALE_LOG = 18'sd19265;
-  localparam signed [SUM_W-1:0] FULL_SCALE_LOG_9K6 = 18'sd19444;
+  localparam signed [SUM_W-1:0] FULL_SCALE_LOG_9K6 = OFFSET_9K6;
   localparam signed [SUM_W-1:0] HALF = 18'sd128;
   localparam signed [SUM_W-1:0] RSSI_MAX = 18'sd127;
   localparam signed [SUM_W-1:0] RSSI_MIN = -18'sd128;

@@ -363,9 +363,16 @@ module mtk_ds_top #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [`MTK_RSSI_W-1:0]           burst_rssi;
 
+  // The spread burst lies below the noise within the band, so the RSSI
+  // offset takes out the band limit's gain on the channel at 10 dB Eb/N0
+  // (+1.35 dB, mostly its 16.7 kHz noise bandwidth against 12 kHz) in place
+  // of its gain on a narrowband preamble.
+  localparam RSSI_OFFSET = 19611;
+
   mtk_burst_det #(
       .NUM_CHANNELS(N),
-      .TAG_W       (TAG_W)
+      .TAG_W       (TAG_W),
+      .OFFSET_9K6  (RSSI_OFFSET)
   ) u_burst_det (
       .clk        (clk),
       .rst_n      (rst_n),
