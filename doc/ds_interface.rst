@@ -377,7 +377,7 @@ below.
 =======  ==========  ======  ===========  ====================================
 Offset   Name        Access  Reset        Content
 =======  ==========  ======  ===========  ====================================
-+0x00    CFG         RW      0x00812800   Configuration (section 10.5)
++0x00    CFG         RW      0x00812F00   Configuration (section 10.5)
 +0x04    CMD         WO      0            [0] CLEAR
 +0x08    STATUS      RO      0            Status (section 10.5)
 +0x0C    PHASE       RO      0            [15:0] code phase (section 10.5)
@@ -415,8 +415,8 @@ ENABLE     [0]       0        Channel enabled
 CRC_DROP   [3]       0        Drop frames with a bad CRC instead of
                               delivering them flagged
 CODE       [7:4]     0        Code table entry of the channel
-THRESH     [15:8]    40       Search threshold T in units of 1/8, so the
-                              reset value is 5.0
+THRESH     [15:8]    47       Search threshold T in units of 1/8, so the
+                              reset value is 5.875
 SYNC_ERR   [19:16]   1        Sync-word bit errors accepted, 0 to 3; larger
                               values act as 3
 DOT_RUN    [23:20]   8        Alternating decisions required before the sync

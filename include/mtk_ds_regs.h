@@ -70,7 +70,7 @@
 #define MTK_DS_FRAMES_LOST_RESET     0x00000000u
 #define MTK_DS_PEND_RESET            0x00000000u
 #define MTK_DS_CODE_RESET            0x00000000u
-#define MTK_DS_CFG_RESET             0x00812800u
+#define MTK_DS_CFG_RESET             0x00812F00u
 #define MTK_DS_CMD_RESET             0x00000000u
 #define MTK_DS_STATUS_RESET          0x00000000u
 #define MTK_DS_PHASE_RESET           0x00000000u

@@ -160,7 +160,7 @@
 `define MTK_DS_CFG_SYNC_ERR   19:16
 `define MTK_DS_CFG_DOT_RUN    23:20
 `define MTK_DS_CFG_MASK       32'h00FF_FFF9
-`define MTK_DS_CFG_RESET      32'h0081_2800
+`define MTK_DS_CFG_RESET      32'h0081_2F00
 
 // Channel status fields
 `define MTK_DS_STATUS_BUSY    0

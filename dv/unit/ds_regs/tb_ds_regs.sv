@@ -19,7 +19,7 @@ module tb_ds_regs #(
   localparam [31:0] ID_VALUE = 32'h4D54_4B44;
   localparam [31:0] VERSION_VALUE = 32'h0000_0001;
   localparam [31:0] PARAM_VALUE = 32'h0040_1000 + N;
-  localparam [31:0] CFG_RESET = 32'h0081_2800;
+  localparam [31:0] CFG_RESET = 32'h0081_2F00;
   localparam [31:0] CFG_MASK = 32'h00FF_FFF9;
   localparam [15:0] TABLE_BASE = 16'h0800;
   localparam [15:0] TABLE_LAST = 16'h087C;
