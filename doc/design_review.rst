@@ -368,8 +368,8 @@ D6 come from that review. D7 to D13 were found while the architecture was
 written, by working the cases through the reused modules. D14 to D21 come
 from a review of the written architecture, by a reviewer who had only the
 requirements and the DS documents. Model runs are
-those of ``make ds-model``, and tests are named ``ds_top/name`` and
-``ds_search/name``.
+those of ``make ds-model``, and tests are named ``top_ds/name`` (top level) and
+``ds_search/name`` or ``ds_track/name`` (units).
 
 .. list-table::
    :header-rows: 1
@@ -392,7 +392,7 @@ those of ``make ds-model``, and tests are named ``ds_top/name`` and
        document, code search).
      - ``make ds-model`` (false detections per noise symbol, acquisition
        after 0 to 200 noise symbols), ``ds_search/noise_only``,
-       ``ds_top/burst_after_noise``
+       ``top_ds/burst_after_noise``
    * - D2
      - A 32-symbol preamble is too short at the worst corner (+2362 Hz, a
        quarter chip off grid): detection takes up to 16 symbols, the
@@ -402,7 +402,7 @@ those of ``make ds-model``, and tests are named ``ds_top/name`` and
      - Preamble of 64 symbols. PULL_IN estimates the carrier from 8 prompts
        with the alternation removed and loads it through the FLL history.
      - ``make ds-model`` (detection, handoff error and pull-in time at the
-       corners), ``ds_top/acq_corners``
+       corners), ``top_ds/acq_corners``
    * - D3
      - A strong burst is handed off at a code sidelobe: at 30 dB Es/N0, 55
        of 60 detections were at a wrong phase, because sidelobe cells enter
@@ -410,7 +410,7 @@ those of ``make ds-model``, and tests are named ``ds_top/name`` and
      - high
      - The strongest eligible candidate by average power is handed off, not
        the one that passed.
-     - ``ds_search/strong_sidelobe``, ``ds_top/acq_high_snr`` (20, 30 and
+     - ``ds_search/detect_20db``, ``_30db``, ``_40db``, ``top_ds/acq_high_snr`` (20, 30 and
        40 dB Es/N0, handoff phase checked)
    * - D4
      - The reused synchronizer needs its energy squelch open, but a burst at
@@ -418,7 +418,7 @@ those of ``make ds-model``, and tests are named ``ds_top/name`` and
      - high
      - The synchronizer's squelch is driven from the channel state (open in
        PULL_IN, TRACK and FRAME). The burst detector serves RSSI only.
-     - ``ds_top/acq_10db`` with ``CFG`` at reset
+     - ``top_ds/acq_10db`` with ``CFG`` at reset
    * - D5
      - T sized for false frame starts alone gives about 0.05 false
        detections per symbol, each blinding the channel for a 48-symbol
@@ -427,13 +427,13 @@ those of ``make ds-model``, and tests are named ``ds_top/name`` and
      - M and T from the miss budget with blind time included, abandon after
        4 symbols of prompt power below the floor, TRACK timeout of 24
        symbols in the synchronizer.
-     - ``make ds-model`` (miss budget split), ``ds_top/burst_during_false_detection``
+     - ``make ds-model`` (miss budget split), ``top_ds/burst_during_false_detection``
    * - D6
      - A return to SEARCH that keeps the candidate list can detect a stale
        candidate at once.
      - low
      - Every REACQ and clear empties the list at the search.
-     - ``ds_search/reacq_empties``, ``ds_top/back_to_back_bursts``
+     - ``ds_search/reacq_after_det``, ``top_ds/back_to_back_bursts``
    * - D7
      - A disable (ENABLE = 0) written while the channel searches never
        takes effect: the synchronizer raises the CONFIG event only on a
@@ -441,7 +441,7 @@ those of ``make ds-model``, and tests are named ``ds_top/name`` and
      - high
      - In SEARCH the tracking unit hands on an idle zero symbol every 256
        beats, which also refreshes ``STATUS``.
-     - ``ds_top/disable_in_search``
+     - ``top_ds/disable_in_search``
    * - D8
      - The tracking unit abandons in TRACK at the symbol at which the
        synchronizer finds the sync word. REACQ wins over TRACK in the event
@@ -452,7 +452,7 @@ those of ``make ds-model``, and tests are named ``ds_top/name`` and
      - The abandoning symbol is handed on with SQ low, so no frame starts
        on it, and TRACK in the tag already shows a sync found at any earlier
        symbol, so the unit does not abandon in a frame.
-     - ``ds_top/abandon_at_sync``
+     - None at the top level: the abandoning symbol cannot be aimed from the ports (known issues)
    * - D9
      - After an abandon the reused synchronizer stays in its search with
        the squelch closed. It reports busy for 24 idle strobes, holds off a
@@ -462,7 +462,7 @@ those of ``make ds-model``, and tests are named ``ds_top/name`` and
      - medium
      - Synchronizer parameter ``REACQ_IDLE``: a REACQ outside a frame
        returns it to IDLE without an event.
-     - ``ds_top/burst_after_abandon``, ``frame_sync`` unit tests with the
+     - ``top_ds/burst_after_abandon``, ``frame_sync`` unit tests with the
        parameter set
    * - D10
      - A handoff row checked only by SIDX and GEN is taken again when its
@@ -472,15 +472,15 @@ those of ``make ds-model``, and tests are named ``ds_top/name`` and
      - medium
      - A pending flag per channel, cleared by reset, set by the search's
        write and cleared when the handoff is taken or dropped.
-     - ``ds_top/handoff_wrap`` (a channel searching for over 65,536 beats
-       after a frame), ``ds_top/reset_mid_search``
+     - ``top_ds/handoff_wrap`` (a channel searching for over 65,536 beats
+       after a frame), ``top_ds/reset_mid_search``
    * - D11
      - The PLL turns its frequency integrator into header units at the
        tag's RATE, which is 0, so a 150-baud burst's FREQ carries 64 times
        the loop's share.
      - medium
      - PLL parameter ``FREQ_SHIFT`` of 16 for Mintaka-DS.
-     - ``ds_top/header_freq``
+     - FREQ bound checked on every frame of the ``top_ds`` tests with frames
    * - D12
      - The lost-lock rule in TRACK and the phase loaded at the end of the
        pull-in have no path in the plan: the lock is formed after the
@@ -489,7 +489,7 @@ those of ``make ds-model``, and tests are named ``ds_top/name`` and
      - A lock flag per channel written by the PLL and read at the next
        symbol, a fixed delay of one result. The pull-in phase rotates the
        prompts in the tracking unit.
-     - ``ds_top/lost_lock_track``, ``make ds-model`` with the integer
+     - ``top_ds/lost_lock_track``, ``make ds-model`` with the integer
        tracking form
    * - D13
      - An enable written after a write to the channel's code entry meets an
@@ -498,7 +498,7 @@ those of ``make ds-model``, and tests are named ``ds_top/name`` and
      - low
      - A CFG write that clears the channel (CODE changed, or ENABLE set)
        loads the channel's generation from its entry (amended by D14).
-     - ``ds_top/table_write_in_use``, ``ds_top/enable_after_table_write``
+     - ``top_ds/mid_burst_writes``, ``ds_regs`` unit tests (generation rules against the register model), ``regs/ds_map_small``
    * - D14
      - A table write to entry 3 (op at phase 5) followed by a CFG write of a
        channel using entry 3 that changes only THRESH (op at phase 13) set
@@ -508,7 +508,7 @@ those of ``make ds-model``, and tests are named ``ds_top/name`` and
      - medium
      - A CFG write loads the generation only when it clears the channel
        itself (datasheet section 11.2).
-     - ``ds_top/table_write_then_cfg``
+     - ``ds_regs`` unit tests (generation rules against the register model)
    * - D15
      - A CODE change (op at phase 5) and a write to the new entry (op at
        phase 13) before the channel's beat b: b is a clear, and its
@@ -518,8 +518,8 @@ those of ``make ds-model``, and tests are named ``ds_top/name`` and
      - A table-write request of phase 3 is dropped when the context
        engine's commit of the same channel in that cycle issues a clear,
        and kept otherwise, with both outcomes asserted.
-     - ``ds_top/code_change_and_table_write``, context engine unit test of
-       a request in the commit cycle
+     - ``ctx_engine/clear_at_commit_4ch``, ``_8ch``, ``_128ch``, with the
+       request in the commit cycle
    * - D16
      - 256 writes to one entry between two beats of a channel that uses it
        wrap the 8-bit generation, and the clear is missed. The plan claimed
@@ -534,7 +534,7 @@ those of ``make ds-model``, and tests are named ``ds_top/name`` and
        increment came first, the ops give the clear first.
      - medium
      - Datasheet section 12 gives the order of the ops.
-     - ``ds_top/nosync_clear_race``
+     - ``ds_regs`` unit tests (status op and APB clears against the register model)
    * - D18
      - The handoff's carrier is one FLL history entry, but the tracking
        row kept no earlier corrections. With the channel's beats far apart
@@ -543,7 +543,8 @@ those of ``make ds-model``, and tests are named ``ds_top/name`` and
      - high
      - The track row keeps the corrections of the two samples before the
        newest and writes all three in every history row.
-     - ``ds_top/acq_spaced`` (beats 2,048 clocks apart), ``ds_track`` unit
+     - ``ds_track/handoff_history`` (beats 2,048 clocks apart), ``ds_track``
+       unit
        tests with spaced beats
    * - D19
      - The derotator drops history entries for SIDX below 3, so a handoff
@@ -551,18 +552,18 @@ those of ``make ds-model``, and tests are named ``ds_top/name`` and
      - high
      - Derotator parameter ``HISTORY_COUNT``: a 2-bit count of samples
        since the last clear or REACQ decides which entries predate them.
-     - ``derotator`` unit test of the wrap at ``HISTORY_COUNT`` = 1
+     - ``derotator/wrap_counted_history``, ``wrap_counted_d1``
    * - D20
      - The TRACK timeout was stated as 24 symbols without an alternating
        decision, which never expires on random data, while the reused
        synchronizer restarts its timer only at SETTLE or a dotting run.
      - medium
      - Datasheet section 11.3 states the synchronizer's rule.
-     - ``ds_top/track_timeout``
+     - ``frame_sync/search_timeout_24``
    * - D21
      - A clear request now arrives in the commit cycle (phase 3), which the
        context engine had never been given, and its outcome was not
        stated.
      - low
      - Stated with D15 and asserted in the context engine's checker.
-     - Context engine unit test of a request in the commit cycle
+     - ``ctx_engine/clear_at_commit_4ch``, ``command_in_commit_4ch``
