@@ -218,7 +218,7 @@ Among equal averages the lowest list index wins.
 
 The handoff carries the code phase and the bin of that candidate, its sum,
 its count of looks and the floor. The channel stops searching until a clear
-or a REACQ.
+or a REACQ, and its list is kept as it is until then.
 
 2.9 Replacement
 ---------------
@@ -288,34 +288,44 @@ steps.
 -----------
 
 The handoff of section 2.8 gives the tracking unit the beat h at which the
-search detected, the code phase p and the bin k. The derotator takes the
-word 128 k (75 Hz is 128 header units) from beat h + 1 and keeps its
-phase. The filter outputs of beats h + 1 to h + 33 still hold input from
-before the load and are not used.
+search detected, the code phase p and the bin k. The tracking unit takes
+it at beat h + 8, the handoff delay of the Mintaka-DS microarchitecture,
+and writes the word 128 k (75 Hz is 128 header units) as the FLL history
+entry of that beat. The derotator stays at zero up to beat h + 10, takes
+the word from beat h + 11 and keeps its phase. A filter output covers the
+33 newest derotator outputs, so the outputs up to beat h + 42 still hold
+input from before the load and are not used.
 
 A symbol ends on the filter-output beats e = 2 p (mod 256), because line
 sample t is filter output 2 t. The first symbol tracked is the first whose
-chip 0 has its on-time sample at e - 252 >= h + 37, so that its early
-sample and the interpolator's first tap come after beat h + 33. Its
-on-time sample is placed on that beat, so the code phase starts within a
-quarter chip of the burst when the search picked the nearest hypothesis.
+chip 0 has its on-time sample at e - 252 >= h + 47, 39 beats after the
+handoff beat, so that the interpolator's first tap for its early sample is
+beat h + 43 or later. Its on-time sample is placed on that beat, so the
+code phase starts within a quarter chip of the burst when the search
+picked the nearest hypothesis.
 
 3.2 Code NCO and interpolator
 -----------------------------
 
-The code NCO phase phi counts half chips of the symbol. It holds 7 integer
-bits (the half chip k of the symbol, 0 to 127) and 24 fraction bits. Every
-beat adds the step 2^23 + R, where the rate R is signed, in units of 2^-24
-half chip per beat, and limited to -1048 to 1048 (125 ppm of the chip
-rate). A positive R follows a fast transmitter clock.
+The code NCO holds the point count k, the half chip of the symbol that is
+issued next (0 to 127), and a signed fraction f of 26 bits in units of
+2^-24 half chip. Every beat adds the step 2^23 + R to f, where the rate R
+is signed, in units of 2^-24 half chip per beat, and limited to -1048 to
+1048 (125 ppm of the chip rate). A positive R follows a fast transmitter
+clock.
 
-A beat at which the fraction wraps issues one interpolated sample, which is
-sample k of the symbol with k the new integer part. The step is below one
-half chip, so a beat never issues two. The wrap took place 2 frac(phi)
-beats before the beat, and the sample is taken one beat before the wrap,
-as in the Mintaka-RX timing NCO:
+A beat at which f reaches 2^24 issues sample k of the symbol, subtracts
+2^24 from f and advances k modulo 128. The step is below one half chip, so
+a beat never issues two. The wrap took place 2 f beats before the beat,
+with f the remainder, and the sample is taken one beat before the wrap, as
+in the Mintaka-RX timing NCO:
 
-    lag = floor(frac(phi) 2^24 / 2^11),   mu = 4096 - min(lag, 4096).
+    lag = min(floor(f / 2^11), 4096),   mu = 4096 - lag.
+
+The DLL (section 3.4) adds its step to f and never to k. A negative step
+therefore delays the next sample and cannot issue a sample twice, and a
+positive one can bring f past 2^24 + 2^23, where the lag saturates at one
+beat.
 
 The interpolator is the integer cubic Farrow of Mintaka-RX (its
 demodulation algorithm, section 6.4) on the filter outputs of the four
@@ -338,12 +348,17 @@ which is an addition or a subtraction. Over one symbol
 The early sample of chip 0, y(-1), is the last half-time sample of the
 previous symbol (k = 127), which therefore enters both the late sum of its
 own symbol and the early sum of the next one. The first symbol after the
-handoff takes it from the same NCO one half chip before chip 0. A symbol
-ends at its sample k = 127, where its sums are handed to the loops and
-restarted.
+handoff takes it from the same NCO one half chip before chip 0.
+
+A symbol ends at its sample k = 127. The interpolator delivers that sample
+too late in its beat for the symbol work, so the sums are handed to the
+loops of sections 3.4 to 3.7 at the channel's next beat, the loop beat,
+which also restarts them. Every decision of a symbol (DLL, floor, abandon
+count, pull-in, state and the result handed to the PLL) is made at its
+loop beat.
 
 The powers of the correlators are taken from their top 16 bits, for
-example abs(P)^2 = (PI >> 6)^2 + (PQ >> 6)^2, 33 bits.
+example abs(P)^2 = (PI >> 6)^2 + (PQ >> 6)^2, 32 bits.
 
 3.4 DLL
 -------
@@ -360,9 +375,9 @@ the slope of D at zero error is 4.12 per chip for the raised-cosine chip
 pulse of roll-off 0.25 (a positive tau is a late sample, for which the
 early power is the larger).
 
-At the end of each symbol the loop advances the phase and the rate:
+At the loop beat of each symbol the loop advances the phase and the rate:
 
-    phi <- phi + e 2^a,   R <- R + round(e 2^-b),
+    f <- f + e 2^a,   R <- R + round(e 2^-b),
 
 with a = 10 and b = 2 in PULL_IN and a = 8 and b = 5 in TRACK and FRAME
 (section 3.9), where round() is a shift right after adding half an LSB. A
@@ -370,6 +385,14 @@ late sample (e > 0) moves the next samples earlier and raises the rate.
 Near lock D is 4.12 tau, so the proportional gains take about 0.5 and
 0.125 of the timing error per symbol, and the rate gains are about 2^-5
 and 2^-8 chip per symbol per chip of error.
+
+The phase step is added after the NCO step of the loop beat, so the next
+sample k = 0 is issued at the following beat at the earliest. A step that
+would place it before that beat saturates its lag (section 3.2), and the
+sample is then taken up to e 2^a / 2^23 beats late, at most half a beat in
+PULL_IN and an eighth of a beat in TRACK and FRAME. Only the on-time sample
+of chip 0 is affected, and the samples after it take the full step. The
+new rate is used from the beat after the loop beat.
 
 3.5 Pull-in estimate
 --------------------
@@ -382,36 +405,67 @@ PULL_IN counts its symbols from 1. The prompts of symbols 3 onwards are
 kept as P >> 6, saturated to 16 bits, in a ring of 8 entries. The first
 two symbols give the DLL time to take out the half-chip error of the
 handoff. The DLL is settled when the leaky averages (coefficient 1/4) of
-abs(P)^2, abs(E)^2 and abs(L)^2 leave the prompt the largest of the three. At the
-end of every PULL_IN symbol from the 10th on at which the DLL is settled,
-the estimate is made from the newest eight prompts, oldest first, with the
-alternation of the preamble taken out:
+abs(P)^2, abs(E)^2 and abs(L)^2 leave the prompt the largest of the three.
+The averages load the powers of the first symbol after the handoff. At the
+loop beat of every PULL_IN symbol from the 10th on at which the DLL is
+settled, the channel enters TRACK, and the estimate is made from the newest
+eight prompts, oldest first, with the alternation of the preamble taken
+out:
 
     z(m) = (-1)^m P(m),   m = 0 .. 7,
     R1 = sum over m = 1 .. 7 of z(m) conj(z(m - 1)),
     R4 = sum over m = 4 .. 7 of z(m) conj(z(m - 4)).
 
-Each of R1 and R4 is shifted right until both components fit 16 bits, and
-the twelve-step CORDIC of the PLL gives its angle, a1 and a4 in 2^-24 turn.
-a1 is unambiguous over +-75 Hz, and a4, four times as precise, over
-+-18.75 Hz. The carrier error in 2^-24 turn per symbol is then
+The angles come from the normalising vectoring CORDIC of the Mintaka-RX
+frequency estimator (``mtk_freq_cordic``), which shifts both components of
+its input left or right until the larger holds 16 significant bits and
+runs 12 iterations, in units of 2^-20 turn. The angles of R1 and R4 are a1
+and a4. a1 is unambiguous over +-75 Hz, and a4, four times as precise,
+over +-18.75 Hz. Four times the carrier error, in 2^-20 turn per symbol, is
+then
 
-    n = (4 a1 - a4 + 2^23) >> 24,   w = (a4 + n 2^24) >> 2.
+    n = (4 a1 - a4 + 2^19) >> 20,   t4 = a4 + n 2^20,
 
-The phase of the centre of the eight prompts is the CORDIC angle theta_c of
+and w = t4 / 4 is the error per symbol. The phase of the centre of the
+eight prompts is the CORDIC angle theta_c of
 S = sum over m of z(m) exp(-j 2 pi w (m - 3.5)), with the rotations taken
-from the derotator's sine table. The derotator then takes
+from the derotator's sine table. The carrier is then corrected by
 
-    word <- word + round(w 2^-12)   (2^-4 header unit),
-    phase <- phase + theta_c + w (L - n_c) / 256,
+    word <- word + round(t4 2^-10)   (2^-4 header unit),
+    theta = theta_c + t4 x 2099 / 2^11,
 
-where L is the beat that loads the word and n_c the centre of the eight
-prompts, the mean beat of their on-time samples less the filter delay of
-16 beats. The phase load brings the following prompts near 0 or 180
-degrees, and the sign is left to the synchronizer. At the same symbol the
-PLL and the synchronizer's history are restarted as by a REACQ, and the
-channel enters TRACK. The symbol that follows is not passed to the PLL,
-because its filter outputs straddle the load, as with SETTLE in Mintaka-RX.
+where t4 x 2099 / 2^11 is the rotation of w over the 1,049.5 beats from
+the centre of the eight prompts, in the derotator's input, to the beat at
+which the word reaches the derotator. The centre lies 1,042.5 beats before
+the loop beat at the mean lag of half a beat, and the word arrives 7 beats
+after it. Every following prompt is rotated by -theta, taken to 2^-10 turn,
+in the tracking unit. This is the same as a phase load of the derotator,
+because a constant phase commutes with the filter and the correlators, and
+it brings the prompts near 0 or 180 degrees. The sign is left to the
+synchronizer.
+
+The products and angles do not fit the slot of one beat, so the estimate
+is spread over the seven beats of the channel that follow the loop beat,
+as listed below. The next symbol's loop beat comes at least 255 beats
+later.
+
+====  ==================================================================
+Beat  Step
+====  ==================================================================
++1    The 7 products of R1 and the 4 of R4
++2    Angle of R1, iterations 0 to 8
++3    Angle of R1, iterations 9 to 11, then angle of R4, iterations 0 to 4
++4    Angle of R4, iterations 5 to 11, then t4 and the word, written as
+      the FLL history entry of this beat
++5    The 8 rotated prompts of S
++6    Angle of S, iterations 0 to 8
++7    Angle of S, iterations 9 to 11, then theta
+====  ==================================================================
+
+The last PULL_IN symbol and the first TRACK symbol are handed to the PLL
+with SETTLE, which restarts the PLL and the synchronizer's history as in
+Mintaka-RX. The first TRACK symbol is not used, because its filter outputs
+straddle the load.
 
 A burst is therefore in PULL_IN for 10 symbols when its DLL settles in time.
 A PULL_IN that reaches its 24th symbol without an estimate returns the
@@ -421,12 +475,15 @@ channel to SEARCH.
 -------
 
 In TRACK and FRAME the half-symbol cross product keeps the derotator on the
-carrier. Its angle a, from the CORDIC of P2 conj(P1) (shifted as above, in
-2^-24 turn), is one half-symbol's rotation, and each symbol updates
+carrier. Its angle a, from the CORDIC of P2 conj(P1) (normalised as above,
+in 2^-20 turn), is one half-symbol's rotation, and each symbol updates
 
-    word <- word + round(a 2^-20)   (2^-4 header unit),
+    word <- word + round(a 2^-16)   (2^-4 header unit),
 
-which removes 2^-9 of the measured error per symbol. The detector needs no
+which removes 2^-9 of the measured error per symbol. The 12 iterations
+are split over two beats, 6 at the loop beat and 6 at the channel's next
+beat, which writes the correction as its FLL history entry, so the
+derotator takes it 4 beats after the loop beat. The detector needs no
 decision, because both halves carry the same symbol. Each half
 holds only half the symbol energy, so the angle is noisy. The FLL is
 therefore kept far slower than the tracking PLL, and the PLL's integrator
@@ -446,8 +503,9 @@ leak of 1/8:
 
 A symbol is low when 4 abs(P)^2 < F, which is a prompt power below the floor
 itself in the units of section 3.3 (a multiple of 1). The count of
-consecutive low symbols is kept in PULL_IN and TRACK, and the fourth low
-symbol in a row returns the channel to SEARCH. On noise a symbol is low
+consecutive low symbols is kept in PULL_IN and TRACK and restarts at the
+loop beat that enters TRACK. The fourth low symbol in a row returns the
+channel to SEARCH. On noise a symbol is low
 with probability 1 - e^-1 = 0.63, so a false detection is abandoned after
 a few symbols. A burst at 10 dB Eb/N0 is low with probability 6e-4 per
 symbol and one at 4 dB with 0.13 (noncentral chi-square with two degrees of
@@ -468,14 +526,15 @@ TRACK      DLL and FLL, PLL in acquisition mode, synchronizer searching
 FRAME      DLL and FLL, PLL in tracking mode, synchronizer in a frame
 =========  ==============================================================
 
-The transitions and their conditions, each checked at the end of a symbol
-(the detection at the end of a hypothesis), are listed below.
+The transitions and their conditions, each checked at the loop beat of a
+symbol (the detection at the end of a hypothesis), are listed below.
 
 ==========  ==========  ==================================================
 From        To          Condition
 ==========  ==========  ==================================================
 SEARCH      PULL_IN     Detection and handoff (section 2.8)
-PULL_IN     TRACK       10th symbol or later, DLL settled, estimate loaded
+PULL_IN     TRACK       10th symbol or later and DLL settled, which starts
+                        the estimate
 PULL_IN     SEARCH      Fourth low symbol in a row, or the 24th symbol
 TRACK       FRAME       Sync found
 TRACK       SEARCH      Fourth low symbol in a row, LOCK falling, or the
@@ -486,6 +545,13 @@ FRAME       SEARCH      END or ABORT of the synchronizer (slip, 16 symbols
 any         SEARCH      Clear, or a change of the channel's code entry
 ==========  ==========  ==================================================
 
+LOCK falling is seen one symbol late. The lock that the tracking unit reads
+at a loop beat is that of the PLL's result for the previous symbol, because
+the PLL's result for the symbol itself comes later in the same beat (the
+Mintaka-DS microarchitecture, section 7.2). A channel whose PLL drops LOCK
+at symbol s therefore returns to SEARCH at symbol s + 1, which is handed on
+with SQ low.
+
 Every return to SEARCH empties the candidate list, restarts the fill count
 and keeps the floor of the search, as a REACQ does (section 2.9). The squelch
 input of the synchronizer is open in PULL_IN, TRACK and FRAME and closed in
@@ -494,45 +560,72 @@ SEARCH.
 3.9 Word lengths
 ----------------
 
-The registers of the tracking unit per channel are listed below.
+The state of the tracking unit per channel is held in two rows, track and
+corr, whose fields are listed below. The track row holds 709 bits and the
+corr row 332, 1,041 in all. The prompt ring, the arm averages and the
+estimate are needed in PULL_IN and the seven beats after it only, and the
+FLL keeps its resumed CORDIC state in the estimate's CORDIC field.
 
-==================  ======  ==============================================
-Field               Bits    Unit or use
-==================  ======  ==============================================
-State               2       SEARCH, PULL_IN, TRACK, FRAME
-Code NCO phase      31      2^-24 half chip, 7 integer bits
-Code NCO rate R     12      2^-24 half chip per beat, signed, +-1048
-P, E, L             3 x 44  22 bits per component, signed
-P1                  42      21 bits per component, signed
-Energy W            27      (y >> 5)^2 summed over 64 chips
-Floor F             27      as W
-Low count           3       consecutive low symbols
-Arm averages        3 x 33  leaky abs(E)^2, abs(P)^2, abs(L)^2
-Prompt ring         8 x 32  P >> 6, 16 bits per component
-PULL_IN count       5       symbols in PULL_IN, up to 24
-==================  ======  ==============================================
+=========================  ========  ============================================
+Field                      Bits      Unit or use
+=========================  ========  ============================================
+**Track row**
+State                      2         SEARCH, PULL_IN, TRACK, FRAME
+Flags                      7         REACQ raised, correlators open, k = 127
+                                     issued, first symbol, first TRACK symbol,
+                                     previous lock, CLIP since the last result
+Point count k              8         Next half chip of the symbol
+Fraction f                 26        2^-24 half chip, signed
+Rate R                     12        2^-24 half chip per beat, signed, +-1048
+PULL_IN count              5         Symbols in PULL_IN, up to 24
+Low count                  3         Consecutive low symbols
+Chip 0 position            16        2^-8 beat, for the status PHASE
+History entries            2 x 18    Entries of the two beats before the newest
+Floor F                    28        As W
+Arm averages               3 x 32    Leaky abs(E)^2, abs(P)^2, abs(L)^2
+Prompt rotation            10        -theta in 2^-10 turn
+Prompt ring                8 x 32    P >> 6, 16 bits per component
+FLL pending                1         FLL iterations left for the next beat
+Estimate step              4         Beat of the estimate, 0 when idle
+Estimate sums              4 x 36    R1, R4 and S, then a1 and t4
+CORDIC state               55        Angle engine between two beats
+**Corr row**
+Filter history             3 x 32    Filter outputs of the three previous beats
+P, P1                      2 x 44    22 bits per component, signed
+E, L                       2 x 44    22 bits per component, signed
+Energy W                   28        (y >> 5)^2 summed over 64 chips
+Half-time sample           32        Newest half-time sample, y(-1) of the next
+                                     symbol
+=========================  ========  ============================================
 
-The row holds 636 bits, of which the prompt ring and the arm averages are
-needed in PULL_IN only. The constants are listed below.
+The constants are listed below. They are local parameters of
+``mtk_ds_track_symbol``, except for the first chip delay
+(``mtk_ds_track``), the estimate's shifts (``mtk_ds_track_pull``) and the
+TRACK timeout (``MTK_DS_SYNC_TIMEOUT``).
 
-===========================  =====  =========================================
-Constant                     Value  Meaning
-===========================  =====  =========================================
-``MTK_DS_DLL_PHASE_PULL``    10     DLL phase shift a in PULL_IN
-``MTK_DS_DLL_RATE_PULL``     2      DLL rate shift b in PULL_IN
-``MTK_DS_DLL_PHASE``         8      DLL phase shift a in TRACK and FRAME
-``MTK_DS_DLL_RATE``          5      DLL rate shift b in TRACK and FRAME
-``MTK_DS_RATE_LIMIT``        1048   Code NCO rate limit
-``MTK_DS_FLL_SHIFT``         20     FLL shift of the half-symbol angle
-``MTK_DS_PULL_SKIP``         2      PULL_IN symbols before the prompts kept
-``MTK_DS_PULL_PROMPTS``      8      Prompts of the estimate
-``MTK_DS_PULL_TIMEOUT``      24     Last PULL_IN symbol
-``MTK_DS_ARM_LEAK``          2      Arm average shift, 1/4
-``MTK_DS_TRACK_FLOOR_LEAK``  3      Prompt floor shift, 1/8
-``MTK_DS_ABANDON_RUN``       4      Low symbols in a row that abandon
-``MTK_DS_TRACK_TIMEOUT``     24     Search timeout of the synchronizer
-``MTK_DS_PROMPT_SHIFT``      6      Prompt shift to the PLL and the ring
-===========================  =====  =========================================
+=========================  =====  =================================================
+Constant                   Value  Meaning
+=========================  =====  =================================================
+``DLL_PHASE_PULL``         10     DLL phase shift a in PULL_IN
+``DLL_RATE_PULL``          2      DLL rate shift b in PULL_IN
+``DLL_PHASE``              8      DLL phase shift a in TRACK and FRAME
+``DLL_RATE``               5      DLL rate shift b in TRACK and FRAME
+``RATE_LIMIT``             1048   Code NCO rate limit
+``FLL_SHIFT``              16     FLL shift of the half-symbol angle (2^-20 turn)
+``PULL_SKIP``              2      PULL_IN symbols before the prompts kept
+``PULL_FULL``              10     First PULL_IN symbol that can end the pull-in,
+                                  after 8 prompts
+``PULL_TIMEOUT``           24     Last PULL_IN symbol
+``ARM_LEAK``               2      Arm average shift, 1/4
+``TRACK_FLOOR_LEAK``       3      Prompt floor shift, 1/8
+``ABANDON_RUN``            4      Low symbols in a row that abandon
+``FIRST_CHIP``             39     Earliest chip 0 after the handoff beat
+``ENTRY_SHIFT``            10     Shift of t4 into the history entry
+``LOAD_NUM``               2099   Beats from the window centre to the word's
+                                  arrival, times 2
+``MTK_DS_SYNC_TIMEOUT``    24     Search timeout of the synchronizer
+``PROMPT_SHIFT``           6      Prompt shift to the PLL and the ring
+=========================  =====  =================================================
 
 3.10 Loss budget
 ----------------
@@ -540,7 +633,7 @@ Constant                     Value  Meaning
 The tracking losses at 6 dB Eb/N0 are listed below by item. The code,
 carrier and interpolator items are computed from the measured errors and
 the chip pulse, and the total is measured from the bit error rate, all by
-``make ds-model`` (section 5.1).
+the tracking figures of ``make ds-model`` (section 5.1).
 
 ==================================  ==========  ===============================
 Item                                Loss (dB)   Basis
@@ -570,9 +663,10 @@ gains, lock detector, EVM and SNR estimate and slip detector unchanged. Its
 gains are per symbol and its phase error is normalised by the symbol
 magnitude, so the loop behaves at 150 baud as at 9.6 kbaud, and no new
 constant is needed. The PLL runs in acquisition mode in TRACK and in
-tracking mode in FRAME. It is restarted at the estimate load (section
-3.5), and its first symbol sets its start phase as usual, close to 0 or
-180 degrees after the phase load.
+tracking mode in FRAME. It is restarted by SETTLE at every PULL_IN symbol
+and at the first TRACK symbol (section 3.5), and the second TRACK symbol
+sets its start phase as usual, close to 0 or 180 degrees after the prompt
+rotation.
 
 The PLL's integrator F (2^-24 turn per symbol) is a frequency of
 F x 150 / 2^24 Hz, so one header unit is 2^16 LSB of F. The FREQ of the
@@ -595,3 +689,218 @@ The synchronizer's own false-start rate on random decisions, 0.41 per
 to the symbols that a false detection spends in TRACK, which the abandon
 rule keeps to a few.
 
+5 Model results
+===============
+
+The figures of sections 5.2 to 5.5 are measured by ``make ds-model``,
+which runs ``dv/model/ds/run_ds_model.py`` (``--quick`` gives a smoke
+run of the same figures with fewer bursts). The channel is
+synthesized by ``dv/model/ds/ds_channel.py`` with the level conventions of
+the Mintaka-RX channel model and the noise at -30 dBFS over the 38.4 kHz
+band. The search model ``dv/model/ds/ds_search.py`` runs behind the AGC and
+matched filter of the Mintaka-RX model, in the integer form of section 2
+with the constants of section 2.10, and in a floating-point form of the
+same search (unquantized line, float transform, no shifts or saturation).
+Acquisition runs the tracking model of sections 3 and 4 from each handoff.
+
+5.1 Despreading and tracking
+----------------------------
+
+The tracking figures below are measured by ``python3
+dv/model/ds/ds_track.py --figures``, the tracking part of ``make ds-model``.
+Each point takes 1,000 bursts with a random test code,
+carrier phase, carrier offset within +-2.4 kHz and clock offset within
++-100 ppm, and a 16-byte payload. The handoff falls 2 to 16 symbols into
+the preamble, on the line sample nearest the end of a symbol, with the bin
+nearest the offset after a uniform error of up to 20 Hz, so the carrier
+error at the handoff reaches 57.5 Hz. The input is scaled to the AGC level
+over the whole burst. The Mintaka-RX PLL and synchronizer run in the float
+model of Mintaka-RX.
+
+The bit error rate is counted over the length, payload and CRC bits of
+every frame whose sync word was found, and compared with the bound of the
+bit error rate target, Q(sqrt(2 Eb/N0)) at 1 dB less Eb/N0. The
+extreme point puts every burst at +-2.4 kHz and +-100 ppm, with random
+signs and a 64-byte payload, over which the code drifts by up to 3.9
+chips. The results are listed below.
+
+==========================  =======  ========  ========  ========  =========
+Condition                   Eb/N0    Bits      BER       Q         Bound
+==========================  =======  ========  ========  ========  =========
+Full range                  4 dB     112,679   1.67e-02  1.25e-02  2.29e-02
+Full range                  5 dB     134,199   7.17e-03  5.95e-03  1.25e-02
+Full range                  6 dB     146,818   3.02e-03  2.39e-03  5.95e-03
+Full range                  7 dB     151,096   8.47e-04  7.73e-04  2.39e-03
+Full range                  8 dB     151,552   2.51e-04  1.91e-04  7.73e-04
++-2.4 kHz, +-100 ppm        7 dB     527,270   8.80e-04  7.73e-04  2.39e-03
+==========================  =======  ========  ========  ========  =========
+
+The measured rates lie 0.45, 0.23, 0.24, 0.07 and 0.18 dB from theory at 4
+to 8 dB, and 0.10 dB at the extremes, within the 1 dB of the target. At
+4 and 5 dB fewer bits are counted, because fewer frames reach sync found.
+At the extremes 98.7 % of the frames were found.
+
+The tracking figures are listed below.
+
+==============================================  ==========================
+Figure                                          Result
+==============================================  ==========================
+Frames found after the handoff, 10 dB           1.000 (1,000 of 1,000)
+Pull-in at 10 dB in symbols, median, 99th       10, 10 and 11 symbols
+percentile and maximum
+Carrier error after the pull-in, 10 dB, rms     1.05 and 2.68 Hz
+and 99th percentile
+DLL code error, 10 dB, rms over the frame and   0.037 and 0.081 chip
+99th percentile at the last symbol
+DLL code error, 7 dB, extremes                  0.047 and 0.115 chip
+Integer form against float, 6 dB, same bursts   3.04e-03 against 3.02e-03,
+                                                0.01 dB
+PLL hold from its reset state, 10 dB, 50        9 Hz
+trials per hertz, all held
+==============================================  ==========================
+
+The 10 dB point hands off one burst in ten half a chip from the nearest
+line sample, so its code starts up to 0.75 chip off.
+
+A handoff must leave the pull-in, the symbol after the load and the
+synchronizer's dotting run of 8 inside the preamble. With the handoff
+right after preamble symbol 42 or 43 (counted from 0), 40 of 40 frames
+were found at 10 dB, and after symbol 44, 45 or 46 none was. The search
+must therefore detect by the end of symbol 43.
+
+Handoffs of noise alone, 1,000 of them, were tracked for up to 160 symbols.
+None produced a frame start, and 94.5 % were abandoned by the rule of
+section 3.7, the rest by the PULL_IN and TRACK timeouts. The channel was
+back in SEARCH after 11 symbols (median), 39 (99th percentile) and 52 at
+most, counted from the handoff. False frame starts per noise symbol are
+therefore the false detections of the search times the frame starts per
+false handoff, which was not seen once in 1,000.
+
+5.2 Code search and acquisition at 10 dB Eb/N0
+----------------------------------------------
+
+The point takes 1,000 bursts with the carrier offset uniform over
++-2.4 kHz, the clock offset uniform over +-100 ppm, a random carrier phase
+and code, and the start uniform in fractional samples after 0 to 200
+symbols of noise. Every tenth burst is at a corner (+-2.4 kHz, +-100 ppm,
+code a quarter chip off the line's grid), every tenth starts while a false
+detection still keeps the channel out of SEARCH, and every tenth follows an
+earlier burst with an empty payload and the opposite carrier offset, 0 to 8
+symbols after its end. A false detection keeps the channel out of SEARCH
+for a time drawn from the tracking model's noise handoffs (section 5.3).
+
+A burst is detected when a handoff at the right cell (code phase within one
+half chip, carrier within +-75 Hz) is made by symbol 46 of the preamble,
+which leaves the pull-in and the synchronizer's dotting run inside the
+preamble. It is acquired when the tracking model, started from that
+handoff, finds the sync word. Section 5.1 shows that a handoff after
+preamble symbol 43 leaves too little preamble, and the acquired figure
+includes that loss because it runs the tracking from every handoff. A miss
+is counted as blind when a false detection kept the channel out of SEARCH
+after the burst had begun, and as late otherwise. The results are listed
+below.
+
+==============================================  ===============================
+Figure                                          Result
+==============================================  ===============================
+Detected, integer search                        99.9 % (999 of 1,000)
+Detected, floating-point search                 99.8 %
+Missed by late detection                        0
+Missed while blind after a false detection      1
+Handoffs at a wrong cell                        20 (3 off in code phase, 17 in
+                                                carrier)
+False detections on the noise ahead             0
+Acquired (sync word found by the tracking       99.0 %
+model)
+Acquired at the corners                         93 of 100
+Acquired after a false detection                99 of 100
+Acquired after an earlier burst                 100 of 100
+Acquired, other bursts                          698 of 700
+Detection symbol, median / 99th / largest       8 / 28 / 46
+Handoff code error, 99th percentile             0.93 half chip
+Handoff carrier error, 99th percentile          74.7 Hz
+==============================================  ===============================
+
+A handoff at a wrong cell is counted as a false detection, so the channel
+is blind for a drawn time and the search starts again. The handoff carries
+the bin of the candidate's entry, and a noisy entry can pick a neighbour
+of the true bin, which puts the carrier just outside the +-75 Hz of the
+pull-in estimate. Of the 10 bursts not acquired, 9 were detected at the
+right cell, and 7 of those were at the corners, so the remaining loss lies
+in the tracking of sections 3 and 4.
+
+5.3 Noise
+---------
+
+The noise-only point runs 640 channels for 1,000 symbols each. After every
+false detection the channel stays out of SEARCH for a blind time drawn from
+400 handoffs of the tracking model into noise, and the rate counts the
+symbols searched. The false frame starts are the rate of false detections
+times the fraction of noise handoffs that start a frame in the tracking
+model. The results are listed below.
+
+==============================================  ===============================
+Figure                                          Result
+==============================================  ===============================
+False detections                                3 in 639,316 searched symbols,
+                                                4.7e-6 per symbol
+Noise handoffs that started a frame             0 of 400
+Back in SEARCH after a noise handoff, median    10 and 41 symbols
+and 99th percentile
+False frame starts per 100,000 noise symbols    below 3.5e-3
+==============================================  ===============================
+
+With no frame start in 400 noise handoffs, the fraction is bounded by 3 in
+400 (95 % confidence), which gives the bound above, far inside the target
+of one false frame start per 100,000 noise symbols. The false detections
+are fewer than the 2e-5 per symbol of the design point, which keeps the
+blind time of section 5.2 small.
+
+5.4 Strong bursts
+-----------------
+
+A strong burst's code sidelobes enter the candidate list with the true
+code phase, so the handoff rule of section 2.8 must still pick the true
+one. Each point takes 300 bursts with the offsets of section 5.2 and 0 to
+10 noise symbols ahead. The results are listed below.
+
+==========  ========================  ==========================  =============
+Es/N0 (dB)  Handed off at the true    Handoffs at a wrong cell    Code error,
+            cell by symbol 46         (off by over a half chip)   99th (half
+                                                                  chips)
+==========  ========================  ==========================  =============
+20          299 of 300                16 (14)                     0.99
+30          300 of 300                4 (4)                       0.99
+40          299 of 300                7 (7)                       0.99
+==========  ========================  ==========================  =============
+
+Every wrong handoff lay within 1.08 half chips of the true code phase, so
+none landed on a code sidelobe. A neighbouring hypothesis that enters the
+list first keeps the true cell out (section 2.9), so the handoff can sit a
+full half chip from a true code phase on the grid, and the clock offset
+then moves it just outside the tolerance. The DLL must pull in from there.
+
+5.5 Loss budget of the search
+-----------------------------
+
+The losses of the search are listed below. Quantization and the transform
+are measured as the drop of the mean bin power at the true cell over its
+noise expectation (4 E, section 2.6), at 10 dB Eb/N0 over 200 bursts with
+uniform offsets. Scalloping is the loss of a carrier between two bins of
+the 128-point transform of a 64-sample window, and the half-chip grid the
+loss of the raised-cosine chip response at up to a quarter chip from the
+nearest hypothesis. Both are given at the worst offset and as the mean over
+a uniform offset.
+
+=============================  ==========  =========
+Item                           Worst (dB)  Mean (dB)
+=============================  ==========  =========
+Line quantization (4 bits)                 0.09
+FFT word lengths and rounding              -0.01
+Integer against float                      0.09
+Scalloping                     0.91        0.30
+Half-chip grid                 0.94        0.33
+=============================  ==========  =========
+
+The transform loses nothing measurable, so the word lengths of section 2.4
+stay.
