@@ -104,6 +104,7 @@ demod-model:
 	python3 dv/model/run_model.py
 
 ds-model:
+	python3 dv/model/ds/ds_track.py --figures
 	python3 dv/model/ds/run_ds_model.py
 
 slip-model:
