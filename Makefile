@@ -14,7 +14,7 @@ include tools/flow.mk
 UNIT_LISTS     := $(sort $(wildcard dv/unit/*/tests.list))
 TOP_LISTS      := $(wildcard dv/top/tests.list dv/top_ds/tests.list)
 
-.PHONY: ci all lint lint-verilator mutants mutants-draw lint-slang test test-unit test-top elab \
+.PHONY: ci all lint lint-verilator mutants mutants-draw lint-slang test test-unit test-top test-ds-long elab \
         formal synth synth-rx synth-ds pnr pnr-synth pnr-layout pnr-equiv gate-sim coverage mutants \
         demod-model ds-model slip-model clean
 
@@ -63,6 +63,10 @@ test-unit:
 
 test-top:
 	$(SIM_RUN) --jobs $(JOBS) --only '$(ONLY)' $(TOP_LISTS)
+
+# Full-count DS runs, hours long, outside CI (README, section 9)
+test-ds-long:
+	$(SIM_RUN) --jobs $(JOBS) --timeout 200000 --build build/ds_long --only '$(ONLY)' dv/top_ds/long.list
 
 # ----------------------------------------------------------------------------
 # Elaboration: no latch, loop, undriven or multiply driven net
