@@ -36,9 +36,23 @@ BAUD = SAMPLE_RATE / SAMPLES_PER_SYMBOL
 BIN_HZ = 75.0
 WORD_HZ = SAMPLE_RATE / 65536.0          # Hz per derotator word LSB
 WORD_PER_BIN = 128                        # 75 Hz in derotator words
-FILTER_SKIP = 33                          # outputs whose line holds pre-handoff beats
-BLOCK = 32                                # beats per model step
+BLOCK = 4                                 # beats per model step
 BUFFER = 1024                             # matched-filter history per burst
+
+# Schedule of the tracking unit, in beats. The handoff is taken 8 beats
+# after the detection and every history entry reaches the derotator 3 beats
+# after its own beat. The loops of a symbol run on the beat after the one
+# that forms its point k = 127. The FLL entry follows one beat later and the
+# pull-in entry four, and the pull-in phase is that of the beat at which its
+# entry reaches the derotator.
+HANDOFF_DELAY = 8
+HISTORY_DELAY = 3
+FIRST_CHIP = 39                           # earliest chip 0 after the handoff beat
+LOOP_DELAY = 1
+FLL_ENTRY = 1
+PULL_ENTRY = 4
+PULL_CENTRE = 1042.5                      # derotator beats from window centre to loop beat
+NEVER = 1 << 40
 
 SEARCH, PULL_IN, TRACK, FRAME = 0, 1, 2, 3
 
@@ -225,9 +239,13 @@ def track(samples, handoff, code, symbols, truth=None, params=None, fixed=False)
     backend = demod.Demodulator(count, 0, params=dict(search_timeout=p["track_timeout"]),
                                 options=RX_OPTIONS)
 
-    # derotator, matched filter and its history
-    word = (WORD_PER_BIN * freq_bin).astype(float)
+    # derotator at zero until the handoff's entry arrives, then one pending
+    # change (beat after the handoff, word step, phase step) at a time
+    word = np.zeros(count)
     rotation = np.zeros(count)
+    pending_beat = np.full(count, HANDOFF_DELAY + HISTORY_DELAY, dtype=np.int64)
+    pending_word = (WORD_PER_BIN * freq_bin).astype(float)
+    pending_phase = np.zeros(count)
     line = np.zeros((count, demod.TAPS - 1), dtype=complex)
     history = np.zeros((count, BUFFER), dtype=complex)
     produced = 0                            # filter outputs 1 .. produced exist
@@ -235,11 +253,12 @@ def track(samples, handoff, code, symbols, truth=None, params=None, fixed=False)
     # code NCO: tau = filter output (beats after the handoff) of chip 0 of
     # the next symbol, drift = chip period change in chips per symbol
     end = np.mod(2 * phase - start, SAMPLES_PER_SYMBOL)
-    first_chip = FILTER_SKIP + 4
+    first_chip = HANDOFF_DELAY + FIRST_CHIP
     end = end + SAMPLES_PER_SYMBOL * np.ceil((first_chip + 252 - end) / SAMPLES_PER_SYMBOL)
     tau = end - 252.0
     drift = np.zeros(count)
     half_last = np.full(count, np.nan + 0j)
+    closed = np.full(count, -np.inf)        # beat that formed the last point k = 127
 
     # channel state
     state = np.full(count, PULL_IN)
@@ -277,6 +296,13 @@ def track(samples, handoff, code, symbols, truth=None, params=None, fixed=False)
         offset = absolute - np.asarray(truth["chip0"])[index]
         return (offset - period * np.round(offset / period)) / np.asarray(truth["chip_period"])[index]
 
+    def schedule(index, beat, step_word, step_phase=0.0):
+        waiting = pending_beat[index] < NEVER
+        assert not waiting.any(), "derotator entry still pending"
+        pending_beat[index] = beat
+        pending_word[index] = step_word
+        pending_phase[index] = step_phase
+
     def truth_freq(index, hz):
         if truth is None:
             return np.full(len(index), np.nan)
@@ -289,6 +315,12 @@ def track(samples, handoff, code, symbols, truth=None, params=None, fixed=False)
         # half-chip samples k = -1 .. 127 from the cubic Farrow
         offsets = np.arange(-1, 2 * CHIPS)
         position = tau[index, None] + offsets[None, :] * period[:, None] / 2.0
+
+        # The DLL step of the previous symbol reaches the NCO after the beat
+        # following its k = 127, so k = 0 can be no earlier than that beat.
+        position[:, 1] = np.maximum(position[:, 1], closed[index])
+        loop_beat = np.floor(position[:, -1]) + 2 + LOOP_DELAY
+        closed[index] = loop_beat - LOOP_DELAY
         base = np.floor(position).astype(np.int64)
         mu = position - base
         taps = history[index[:, None, None], (base[:, :, None] + np.arange(-1, 3)) % BUFFER]
@@ -373,7 +405,8 @@ def track(samples, handoff, code, symbols, truth=None, params=None, fixed=False)
                 leave(b, "abandon", processed[b])
             done = pull[full & settled & ~abandon]
             if len(done):
-                load(done, centre[pulling][full & settled & ~abandon])
+                chosen = full & settled & ~abandon
+                load(done, centre[pulling][chosen], loop_beat[pulling][chosen])
             late_rows = pull[~abandon & ~(full & settled) & (pull_count[pull] >= p["pull_timeout"])]
             for b in late_rows:
                 leave(b, "pull_timeout", processed[b])
@@ -386,19 +419,25 @@ def track(samples, handoff, code, symbols, truth=None, params=None, fixed=False)
         cross = second[keep] * np.conj(first[keep])
         if fixed:
             angle = np.round(cordic_angle(scale16(cross)) * 2.0 ** 24).astype(np.int64)
-            word[following] += round_shift(angle, FIXED_GAINS["fll"]) / 16.0
+            correction = round_shift(angle, FIXED_GAINS["fll"]) / 16.0
         else:
             turns = np.angle(cross) / (2 * np.pi)
-            word[following] += p["fll_gain"] * turns * 2 * BAUD / WORD_HZ
+            correction = p["fll_gain"] * turns * 2 * BAUD / WORD_HZ
+        schedule(following, loop_beat[keep] + FLL_ENTRY + HISTORY_DELAY, correction)
         error = truth_code_error(following, tau[following] - CHIPS * period[keep])
         squares[following] += np.nan_to_num(error) ** 2
         tracked[following] += 1
         result["code_last"][following] = error
 
-        # abandon ahead of the PLL in TRACK
+        # abandon and lost lock ahead of the PLL in TRACK. The lock seen is
+        # that of the previous symbol's PLL result.
         in_track = state[following] == TRACK
         for b in following[in_track & (below[following] >= p["abandon_run"])]:
             leave(b, "abandon", processed[b])
+        for b in following[in_track & (state[following] == TRACK)]:
+            if was_locked[b] and not backend.locked[b]:
+                leave(b, "lost_lock", processed[b])
+            was_locked[b] = backend.locked[b]
         skip = settle[following]
         settle[following] = False
         feed = following[(state[following] != SEARCH) & ~skip]
@@ -421,9 +460,6 @@ def track(samples, handoff, code, symbols, truth=None, params=None, fixed=False)
                     result["state_log"][b].append((processed[b], "FRAME"))
                 elif "timeout" in events or "quiet" in events:
                     leave(b, "track_timeout", processed[b])
-                elif was_locked[b] and not backend.locked[b]:
-                    leave(b, "lost_lock", processed[b])
-                was_locked[b] = backend.locked[b]
             elif state[b] == FRAME:
                 for event in events:
                     if event == "frame":
@@ -434,7 +470,7 @@ def track(samples, handoff, code, symbols, truth=None, params=None, fixed=False)
                         result["bits"][b] = np.array(backend.sync[b].bits, dtype=np.uint8)
                         leave(b, "slip" if event == "timeout" else event, processed[b])
 
-    def load(done, centre):
+    def load(done, centre, loop):
         """Frequency and phase from the last prompts into the derotator."""
         order = (pull_count[done, None] - p["pull_prompts"] + np.arange(p["pull_prompts"])) % p["pull_prompts"]
         z = prompts[done[:, None], order] * (-1.0) ** np.arange(p["pull_prompts"])
@@ -454,15 +490,18 @@ def track(samples, handoff, code, symbols, truth=None, params=None, fixed=False)
             theta = cordic_angle(scale16((z * spin).sum(1)))
         else:
             theta = np.angle((z * spin).sum(1)) / (2 * np.pi)
-        centre_beat = centre - middle * SAMPLES_PER_SYMBOL - demod.HALF
-        load_beat = produced + 1
-        theta = theta + turns * (load_beat - centre_beat) / SAMPLES_PER_SYMBOL
+        load_beat = loop + PULL_ENTRY + HISTORY_DELAY
+        if fixed:
+            span = PULL_CENTRE + PULL_ENTRY + HISTORY_DELAY
+        else:
+            span = load_beat - (centre - middle * SAMPLES_PER_SYMBOL - demod.HALF)
+        theta = theta + turns * span / SAMPLES_PER_SYMBOL
         delta = SAMPLES_PER_SYMBOL * turns
         if fixed:
             delta = np.round(delta * 16) / 16
-        word[done] += delta
-        rotation[done] = np.mod(rotation[done] + theta * 65536.0, 65536.0)
-        result["freq_load"][done] = truth_freq(done, word[done] * WORD_HZ)
+            theta = np.floor(theta * 1024) / 1024
+        schedule(done, load_beat, delta, np.mod(theta * 65536.0, 65536.0))
+        result["freq_load"][done] = truth_freq(done, (word[done] + delta) * WORD_HZ)
         result["pull_in"][done] = processed[done]
         mask = np.zeros(count, dtype=bool)
         mask[done] = True
@@ -476,6 +515,7 @@ def track(samples, handoff, code, symbols, truth=None, params=None, fixed=False)
             below[b] = 0
             result["state_log"][b].append((processed[b], "TRACK"))
 
+    reversed_taps = np.ascontiguousarray(demod.MF[::-1])
     total_beats = int(symbols * SAMPLES_PER_SYMBOL + end.max() + 2 * SAMPLES_PER_SYMBOL)
     for block_start in range(1, total_beats, BLOCK):
         active = state != SEARCH
@@ -483,10 +523,14 @@ def track(samples, handoff, code, symbols, truth=None, params=None, fixed=False)
             break
 
         # derotator
-        beats = start[:, None] + block_start + np.arange(BLOCK)[None, :]
+        relative = block_start + np.arange(BLOCK)
+        beats = start[:, None] + relative[None, :]
         inside = beats < length
         x = np.where(inside, x_all[rows[:, None], np.minimum(beats, length - 1)], 0.0)
-        angle = rotation[:, None] + word[:, None] * np.arange(BLOCK)[None, :]
+        arrived = relative[None, :] >= pending_beat[:, None]
+        steps = word[:, None] + np.where(arrived, pending_word[:, None], 0.0)
+        angle = (rotation[:, None] + np.cumsum(steps, axis=1) - steps
+                 + np.where(arrived, pending_phase[:, None], 0.0))
         if fixed:
             angle = np.floor(angle * 16) / 16
             table = np.floor(np.mod(angle, 65536.0) / 64.0) + 0.5
@@ -494,16 +538,19 @@ def track(samples, handoff, code, symbols, truth=None, params=None, fixed=False)
             y = np.round(y.real) + 1j * np.round(y.imag)
         else:
             y = x * np.exp(-2j * np.pi * angle / 65536.0)
-        rotation = np.mod(rotation + word * BLOCK, 65536.0)
+        applied = arrived[:, -1]
+        rotation = np.mod(rotation + steps.sum(1) + np.where(applied, pending_phase, 0.0), 65536.0)
+        word = steps[:, -1]
+        pending_beat[applied] = NEVER
+        pending_word[applied] = 0.0
+        pending_phase[applied] = 0.0
 
         # matched filter at 4 samples per chip
         y = np.clip(y.real / 4.0, -511, 511) + 1j * np.clip(y.imag / 4.0, -511, 511)
         if fixed:
             y = np.floor(y.real) + 1j * np.floor(y.imag)
         z = np.concatenate([line, y], axis=1)
-        mf = np.zeros((count, BLOCK), dtype=complex)
-        for k, tap in enumerate(demod.MF):
-            mf += tap * z[:, demod.TAPS - 1 - k:demod.TAPS - 1 - k + BLOCK]
+        mf = np.lib.stride_tricks.sliding_window_view(z, demod.TAPS, axis=1) @ reversed_taps
         if fixed:
             mf = sat(np.round(mf.real), 16) + 1j * sat(np.round(mf.imag), 16)
         line = z[:, BLOCK:]
@@ -525,7 +572,7 @@ def track(samples, handoff, code, symbols, truth=None, params=None, fixed=False)
     for b in range(count):
         if result["end_reason"][b] == "running":
             result["end_symbol"][b] = processed[b]
-    hz = word * WORD_HZ + backend.pll_integ / (2 * np.pi) * BAUD
+    hz = (word + pending_word) * WORD_HZ + backend.pll_integ / (2 * np.pi) * BAUD
     result["freq_end"] = truth_freq(rows, hz)
     result["code_error"] = np.where(tracked > 0, np.sqrt(squares / np.maximum(tracked, 1)), np.nan)
     return result
@@ -626,8 +673,11 @@ def ds_preamble_end():
     return ds_channel.SYNC_END_SYMBOL + 1
 
 
+WORKERS = min(8, os.cpu_count() or 1)
+
+
 def run_point(seed, bursts, ebn0_db, fixed=False, params=None, batch=None, workers=None, **kwargs):
-    workers = workers or min(8, os.cpu_count() or 1)
+    workers = workers or WORKERS
     batch = batch or min(125, -(-bursts // workers))
     jobs = [(seed * 1000 + k, min(batch, bursts - k * batch), ebn0_db, dict(kwargs), fixed, params)
             for k in range((bursts + batch - 1) // batch)]
@@ -725,21 +775,31 @@ class Rows(list):
             print("%-58s %-34s %s" % row, flush=True)
 
 
-def figures(quick=False, echo=False):
+GROUPS = ("ber", "extremes", "tracking", "deadline", "noise", "pll")
+
+
+def figures(quick=False, echo=False, groups=GROUPS, ebn0_points=(4, 5, 6, 7, 8)):
     """Tracking figures as rows of (name, value, target)."""
     bursts = 100 if quick else 1000
     rows = Rows(echo)
-    ber_figures(bursts, rows)
-    tracking_figures(bursts, rows)
-    deadline_figures(rows)
-    noise_figures(bursts, rows)
-    pll_figures(quick, rows)
+    if "ber" in groups:
+        ber_figures(bursts, rows, ebn0_points)
+    if "extremes" in groups:
+        extreme_figures(bursts, rows)
+    if "tracking" in groups:
+        tracking_figures(bursts, rows)
+    if "deadline" in groups:
+        deadline_figures(rows)
+    if "noise" in groups:
+        noise_figures(bursts, rows)
+    if "pll" in groups:
+        pll_figures(quick, rows)
     return rows
 
 
-def ber_figures(bursts, rows):
-    """Bit error rate over the full offset range, then at the extremes."""
-    for ebn0 in (4, 5, 6, 7, 8):
+def ber_figures(bursts, rows, ebn0_points=(4, 5, 6, 7, 8)):
+    """Bit error rate over the full offset range."""
+    for ebn0 in ebn0_points:
         if ebn0 == 6:
             point, fixed_point = run_point(40 + ebn0, bursts, 6.0, fixed=(False, True))
         else:
@@ -760,6 +820,10 @@ def ber_figures(bursts, rows):
                          "%.4f dB" % carrier_loss(freq_rms), "budget"))
             rows.append(("Loss, Farrow at the chip peak, worst", "%.3f dB" % farrow_loss(),
                          "budget"))
+
+
+def extreme_figures(bursts, rows):
+    """Bit error rate at +-2.4 kHz and +-100 ppm."""
     point = run_point(50, bursts, 7.0, freq_hz=2400.0, ppm=100.0, payload=64)
     ber = ber_of(point)
     rows.append(("BER at 7 dB, +-2.4 kHz, +-100 ppm, %d bits" % point["compared"].sum(),
@@ -824,12 +888,19 @@ def pll_figures(quick, rows):
 
 
 def main():
+    global WORKERS
     parser = argparse.ArgumentParser()
     parser.add_argument("--figures", action="store_true", help="print the tracking figures")
     parser.add_argument("--quick", action="store_true", help="100 bursts per point")
+    parser.add_argument("--only", nargs="+", choices=GROUPS, default=GROUPS,
+                        help="figure groups to run")
+    parser.add_argument("--ebn0", nargs="+", type=int, default=[4, 5, 6, 7, 8],
+                        help="Eb/N0 points of the full-range error rate, dB")
+    parser.add_argument("--workers", type=int, default=WORKERS, help="processes")
     args = parser.parse_args()
+    WORKERS = args.workers
     if args.figures:
-        figures(args.quick, echo=True)
+        figures(args.quick, echo=True, groups=args.only, ebn0_points=args.ebn0)
 
 
 if __name__ == "__main__":
