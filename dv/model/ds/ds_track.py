@@ -9,8 +9,8 @@ handoff of the code search, and runs the derotator, the Mintaka-RX matched
 filter, the code NCO and cubic Farrow interpolator at half-chip spacing, the
 early, prompt and late correlators, the DLL, the pull-in estimate, the FLL,
 and the decision PLL and frame synchronizer of Mintaka-RX (imported from
-demod.py). All bursts advance together, 32 beats at a time, each from its
-own handoff.
+demod.py). All bursts advance together, 4 beats at a time, each from its
+own handoff, so every derotator entry takes effect at its own beat.
 
 With fixed=True the tracking unit's own arithmetic follows the integer form
 of the algorithm document (despreading and tracking, word lengths).
