@@ -13,7 +13,9 @@ demod.py). All bursts advance together, 4 beats at a time, each from its
 own handoff, so every derotator entry takes effect at its own beat.
 
 With fixed=True the tracking unit's own arithmetic follows the integer form
-of the algorithm document (despreading and tracking, word lengths).
+of the algorithm document (despreading and tracking, word lengths), except
+that its angles come from a 12-step CORDIC at 2^-24 turn on inputs shifted
+into 16 bits, where mtk_freq_cordic works at 2^-20 turn, so low bits differ.
 """
 
 import argparse
