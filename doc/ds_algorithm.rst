@@ -462,10 +462,11 @@ Beat  Step
 +7    Angle of S, iterations 9 to 11, then theta
 ====  ==================================================================
 
-The last PULL_IN symbol and the first TRACK symbol are handed to the PLL
-with SETTLE, which restarts the PLL and the synchronizer's history as in
-Mintaka-RX. The first TRACK symbol is not used, because its filter outputs
-straddle the load.
+Every PULL_IN symbol and the first TRACK symbol are handed on with SETTLE,
+so the PLL takes each as zero and restarts, and the synchronizer restarts
+its search timer, as in Mintaka-RX. The first TRACK symbol is not used
+because its filter outputs straddle the load, and the PLL starts from the
+second.
 
 A burst is therefore in PULL_IN for 10 symbols when its DLL settles in time.
 A PULL_IN that reaches its 24th symbol without an estimate returns the
@@ -630,10 +631,11 @@ Constant                   Value  Meaning
 3.10 Loss budget
 ----------------
 
-The tracking losses at 6 dB Eb/N0 are listed below by item. The code,
-carrier and interpolator items are computed from the measured errors and
-the chip pulse, and the total is measured from the bit error rate, all by
-the tracking figures of ``make ds-model`` (section 5.1).
+The tracking losses at 6 dB Eb/N0 are listed below by item, with the
+schedule of sections 3.1 to 3.7. The code, carrier and interpolator items
+are computed from the measured errors and the chip pulse, and the total is
+measured from the bit error rate, all by ``python3
+dv/model/ds/ds_track.py --figures --only ber --ebn0 6`` (section 5.1).
 
 ==================================  ==========  ===============================
 Item                                Loss (dB)   Basis
@@ -642,14 +644,17 @@ DLL code error, 0.058 chip rms      0.049       Mean prompt power over the
                                                 measured error
 Cubic Farrow at the chip peak       0.017       Worst interpolation phase
 Carrier at frame end, 1.52 Hz rms   0.002       Rotation over one symbol
-Integer form against float          0.01        Same bursts, bit error rate
+Integer form against float          0.00        Same bursts, bit error rate
 PLL phase noise and the rest        0.17        Total less the items above
 Total, float model                  0.24        Bit error rate against
                                                 Q(sqrt(2 Eb/N0))
 ==================================  ==========  ===============================
 
 One standard deviation of the error count at 6 dB is worth about 0.05 dB,
-so the split of the remainder is not resolved further.
+so the split of the remainder is not resolved further. The saturated lag
+of section 3.4 moves one on-time sample of 64 by at most an eighth of a
+beat in TRACK and FRAME, which costs below 0.001 dB (computed from the chip
+pulse), and is not listed.
 
 4 Decision PLL and frames at 150 baud
 =====================================
@@ -707,8 +712,10 @@ Acquisition runs the tracking model of sections 3 and 4 from each handoff.
 ----------------------------
 
 The tracking figures below are measured by ``python3
-dv/model/ds/ds_track.py --figures``, the tracking part of ``make ds-model``.
-Each point takes 1,000 bursts with a random test code,
+dv/model/ds/ds_track.py --figures`` (about 30 minutes on 3 cores with
+``--workers 3``, and ``--only`` selects groups of figures), with the
+schedule of sections 3.1 to 3.7. Each point takes 1,000 bursts with a
+random test code,
 carrier phase, carrier offset within +-2.4 kHz and clock offset within
 +-100 ppm, and a 16-byte payload. The handoff falls 2 to 16 symbols into
 the preamble, on the line sample nearest the end of a symbol, with the bin
@@ -727,16 +734,16 @@ chips. The results are listed below.
 ==========================  =======  ========  ========  ========  =========
 Condition                   Eb/N0    Bits      BER       Q         Bound
 ==========================  =======  ========  ========  ========  =========
-Full range                  4 dB     112,679   1.67e-02  1.25e-02  2.29e-02
-Full range                  5 dB     134,199   7.17e-03  5.95e-03  1.25e-02
+Full range                  4 dB     112,288   1.68e-02  1.25e-02  2.29e-02
+Full range                  5 dB     134,066   7.20e-03  5.95e-03  1.25e-02
 Full range                  6 dB     146,818   3.02e-03  2.39e-03  5.95e-03
 Full range                  7 dB     151,096   8.47e-04  7.73e-04  2.39e-03
 Full range                  8 dB     151,552   2.51e-04  1.91e-04  7.73e-04
-+-2.4 kHz, +-100 ppm        7 dB     527,270   8.80e-04  7.73e-04  2.39e-03
++-2.4 kHz, +-100 ppm        7 dB     527,270   8.88e-04  7.73e-04  2.39e-03
 ==========================  =======  ========  ========  ========  =========
 
-The measured rates lie 0.45, 0.23, 0.24, 0.07 and 0.18 dB from theory at 4
-to 8 dB, and 0.10 dB at the extremes, within the 1 dB of the target. At
+The measured rates lie 0.46, 0.24, 0.24, 0.07 and 0.18 dB from theory at 4
+to 8 dB, and 0.11 dB at the extremes, within the 1 dB of the target. At
 4 and 5 dB fewer bits are counted, because fewer frames reach sync found.
 At the extremes 98.7 % of the frames were found.
 
@@ -753,14 +760,15 @@ and 99th percentile
 DLL code error, 10 dB, rms over the frame and   0.037 and 0.081 chip
 99th percentile at the last symbol
 DLL code error, 7 dB, extremes                  0.047 and 0.115 chip
-Integer form against float, 6 dB, same bursts   3.04e-03 against 3.02e-03,
-                                                0.01 dB
+Integer form against float, 6 dB, same bursts   3.02e-03 against 3.02e-03,
+                                                0.00 dB
 PLL hold from its reset state, 10 dB, 50        9 Hz
 trials per hertz, all held
 ==============================================  ==========================
 
 The 10 dB point hands off one burst in ten half a chip from the nearest
-line sample, so its code starts up to 0.75 chip off.
+line sample, so its code starts up to 0.75 chip off. The PLL hold does not
+depend on the tracking unit and was not measured again with its schedule.
 
 A handoff must leave the pull-in, the symbol after the load and the
 synchronizer's dotting run of 8 inside the preamble. With the handoff
@@ -769,7 +777,7 @@ were found at 10 dB, and after symbol 44, 45 or 46 none was. The search
 must therefore detect by the end of symbol 43.
 
 Handoffs of noise alone, 1,000 of them, were tracked for up to 160 symbols.
-None produced a frame start, and 94.5 % were abandoned by the rule of
+None produced a frame start, and 95.1 % were abandoned by the rule of
 section 3.7, the rest by the PULL_IN and TRACK timeouts. The channel was
 back in SEARCH after 11 symbols (median), 39 (99th percentile) and 52 at
 most, counted from the handoff. False frame starts per noise symbol are

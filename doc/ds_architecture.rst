@@ -89,7 +89,13 @@ Module                  Parameter            Mintaka-DS value            What it
                                                                          scheduled. The RRC, its line bank,
                                                                          the lag outputs and the latency of
                                                                          18 stay
-``mtk_burst_det``       ``TAG_W``            ``MTK_DS_TAG_W``            Tag width. Only RSSI is used
+``mtk_burst_det``       ``TAG_W``,           ``MTK_DS_TAG_W``, 19611     Tag width. Only RSSI is used. The
+                        ``OFFSET_9K6``                                   offset C of RATE 0 takes out the
+                                                                         band limit's gain on the channel
+                                                                         at 10 dB Eb/N0 (+1.35 dB against
+                                                                         12 kHz), which is mostly noise,
+                                                                         in place of its gain on the
+                                                                         narrowband preamble
 ``mtk_dd_pll``          ``TAG_W``,           ``MTK_DS_TAG_W``,           The shift that turns the frequency
                         ``FREQ_SHIFT``       ``MTK_DS_PLL_FREQ_SHIFT``   integrator into header units at
                                              (16)                        RATE 0, 10 for 9.6 kbaud and 16
@@ -112,6 +118,7 @@ pre-adders, which only the b filters use.
 
 Defaults: ``TAG_W`` = ``MTK_TAG_W``, ``USE_CIC`` = 1, ``BAND_EDGE`` = 1,
 ``FREQ_SHIFT`` = 10, ``HISTORY_COUNT`` = 0, ``HDR_SEL_LSB`` = 59, ``HDR_SEL_W`` = 2,
+``OFFSET_9K6`` = 19444,
 ``SEARCH_TIMEOUT`` = 127, ``REACQ_IDLE`` = 0, ``DS_MAP`` = 0.
 
 ``REACQ_IDLE`` is needed because the squelch of Mintaka-DS follows the
@@ -239,9 +246,12 @@ that a set flag with the tag's GEN never has a tag SIDX past SIDX + 8.
 The search stops after its detection, so a second detection cannot come
 before the handoff is taken, and a CLR or REACQ between them discards it.
 The handoff gives the code phase to half a chip and the carrier to one bin
-(75 Hz, 2,048 units of the FLL history). How the tracking unit places its
-code NCO and loads the carrier from them is stated in the algorithm
-document's section on tracking.
+(75 Hz, 2,048 units of the FLL history). The carrier is the FLL history
+entry of the beat j + 8 that takes the handoff, so the derotator applies it
+from sample j + 11, and the code NCO places chip 0 at least 39 beats after
+the take, at j + 47 or later. How the tracking unit places its code NCO and
+loads the carrier from them is stated in the algorithm document's section
+on tracking.
 
 6 Tracking unit
 ===============
@@ -304,12 +314,22 @@ algorithm document's section on tracking states exactly:
 3. multiplies the sample by the chip of the code NCO's position and adds it
    to the prompt or to the early and late sums, and keeps the half prompt
    and the energy that the FLL and the abandon rule use;
-4. at the beat that closes a symbol, updates the DLL from the early-minus-
-   late power, the pull-in estimate or the FLL, the floor and the abandon
-   count, rotates the prompt by the phase of the pull-in, and decides the
-   state;
-5. writes the FLL history row of the beat (section 7.1);
-6. writes its rows back and hands on its result.
+4. at the loop beat of a symbol, the channel's beat after the one that
+   formed its sample k = 127, updates the DLL from the early-minus-late
+   power, the floor, the abandon count and the arm averages, runs the
+   first 6 FLL iterations, rotates the prompt by the phase of the pull-in,
+   decides the state and restarts the sums;
+5. at the beat after a loop beat in TRACK or FRAME, runs the last 6 FLL
+   iterations from the track row, and on the seven beats after the loop
+   beat that ends PULL_IN, runs one step of the pull-in estimate;
+6. writes the FLL history row of the beat (section 7.1);
+7. writes its rows back and hands on its result.
+
+The interpolator's sample comes out at cycle 13 of its beat, too late for
+the symbol work to follow in the same slot, so every symbol's work is
+done at its loop beat. A loop beat, a beat that resumes the FLL and a beat
+of the estimate never coincide for one channel, because the loop beats of
+a channel are at least 255 beats apart.
 
 The prompt is rotated by the pull-in phase in this unit because the FLL
 history carries frequency corrections only. A constant phase commutes with
@@ -321,20 +341,29 @@ powers and cross products, do not see it.
 ---------------
 
 The cycles of the unit, counted from its ``s_valid`` (cycle 36 after issue),
-are listed below. At most one symbol closes per beat, so every multiplier
-of the symbol work is used once per slot.
+are listed below. A beat is a loop beat, an FLL resume beat or an estimate
+beat at most, so the four 16 x 16 multipliers and the CORDIC of the symbol
+work are used by one of them per slot, and the estimate borrows them.
 
 =====  ======================================================================
 Cycle  Action
 =====  ======================================================================
 0      Reads of the track and corr rows, the handoff row and flag, and the
        lock flag. ``code_rd_sel`` driven
-1      Rows back (the second row of a bank on cycle 1 when a bank has two)
-2-8    Handoff, code NCO, Farrow (``mtk_farrow`` stages), chip product and
-       correlator sums
-4-13   Symbol work on the beat that closes a symbol: powers, DLL,
-       ``mtk_freq_cordic`` steps for the FLL and pull-in angles, prompt
-       rotation, state decision
+1      Rows back, handoff decision
+2      Code NCO step and placement
+2-13   Farrow (``mtk_farrow`` stages), chip product and correlator sums at
+       13. Energy squares at 13, added at 15
+2-12   Loop beat: half-prompt cross product (2), early and prompt powers
+       (3), late power (4), prompt rotation (5), floor (2), arm averages
+       and low test (6, 7), discriminator (7 to 11), DLL, counts and state
+       decision (12). FLL CORDIC normalised at 5 and 6, iterations 0 to 5
+       at 8 to 13
+2-8    FLL resume beat: CORDIC state from the track row at 2, iterations 6
+       to 11 at 3 to 8, entry rounded for cycle 14
+2-13   Estimate beat: products or CORDIC iterations of the step listed in
+       the algorithm document's section on the pull-in estimate
+13     DLL phase step added to the fraction
 14     FLL history write (cycle 50 after issue)
 15     Bank writes, at most 15 cycles after the reads
 16     ``m_valid``, ``ev_valid``, ``ts_valid`` (cycle 52, phase 8)
@@ -351,7 +380,7 @@ Beat                        Result
 Carries CLR or REACQ        Zero symbol, SETTLE 0, SQ 0
 State after the beat        Idle strobe when SIDX[7:0] is 0xFF: zero symbol,
 SEARCH                      SETTLE 0, SQ 0
-State after the beat        At the beat that closes a symbol: the rotated
+State after the beat        At the loop beat of a symbol: the rotated
 PULL_IN, TRACK or FRAME     prompt, SETTLE and SQ of section 3
 ==========================  ===================================================
 
@@ -363,22 +392,23 @@ decisions, so it can neither start a dotting run nor find a sync word.
 6.5 Banks
 ---------
 
-The unit's banks are listed below. The widths of the track and corr rows
-and the fields of the pull-in are set by the algorithm document's section
-on tracking and are read from the elaborated design once it exists.
+The unit's banks are listed below. The fields of the track and corr rows
+are listed in the algorithm document's section on word lengths, and their
+widths were read from the elaborated design.
 
 ==========  ============================  =========================================
 Bank        Macro at 128 channels         Contents
 ==========  ============================  =========================================
-track       ``mtk_ctx_bank``, SRAM        State, code NCO phase and rate, DLL
-                                          integrator, pull-in count and prompt
-                                          store, pull-in phase, floor, abandon
-                                          and timeout counts, CLIP since the
-                                          last result, GEN, and the FLL
-                                          corrections of the two samples
-                                          before the newest (2 x 18 bits)
-corr        ``mtk_ctx_bank``, SRAM        Matched-filter history for the Farrow
-                                          interpolator, prompt, early and late
+track       ``mtk_ctx_bank``, SRAM,       State and flags, code NCO count,
+            128 x 709                     fraction and rate, pull-in count,
+                                          prompt ring, estimate and CORDIC
+                                          state, prompt rotation, floor, arm
+                                          averages, low count, CLIP since the
+                                          last result, and the FLL corrections
+                                          of the two samples before the newest
+                                          (2 x 18 bits)
+corr        ``mtk_ctx_bank``, SRAM,       Matched-filter history for the Farrow
+            128 x 332                     interpolator, prompt, early and late
                                           sums, half prompt, previous
                                           half-time sample, energy
 fll         ``mtk_sram_2p``, 128 x 74     FLL history, RX format (section 7.1)
@@ -410,10 +440,22 @@ would be lost. With ``HISTORY_COUNT`` = 1 the derotator decides by the
 2-bit count of samples since the last clear or REACQ that its nco row
 already holds, and the rule on SIDX below 3 is not applied. As in
 Mintaka-RX, a restart at sample R drops the entries of samples R - 2,
-R - 1 and R, which the tracking unit writes as zero. The entries are zero in SEARCH,
-the handoff's carrier (2,048 units per bin) at the beat that takes the
-handoff, the pull-in estimate at the beat that ends the pull-in, and the
-FLL correction at every symbol in TRACK and FRAME. The derotator zeroes its
+R - 1 and R, which the tracking unit writes as zero. The entries are listed
+below. Every other entry is zero.
+
+===========================  ===================================  ============
+Entry                        Beat                                 Derotator
+                                                                  from
+===========================  ===================================  ============
+Handoff carrier, 2,048       Handoff beat j + 8                   j + 11
+units per bin
+Pull-in estimate             Fourth beat after the loop beat      Loop beat
+                             that ends PULL_IN                    + 7
+FLL correction               Beat after the loop beat of every    Loop beat
+                             symbol in TRACK and FRAME            + 4
+===========================  ===================================  ============
+
+The derotator zeroes its
 word at every CLR and REACQ and skips the three entries written before it,
 so a channel returns to SEARCH with the derotator at zero frequency. The
 model of the algorithm document includes the 3-sample delay.
@@ -423,10 +465,12 @@ model of the algorithm document includes the 3-sample delay.
 
 The PLL's lock reaches the tracking unit for the lost-lock rule in TRACK.
 Every PLL result (``lock_valid``, cycle 68) writes the channel's lock flag,
-and the tracking unit reads the flag at cycle 36 of its next beat. The
-channel's next symbol is at least 255 beats after a symbol, so the flag it
-reads is always the lock of the channel's previous result, whatever the
-other channels do. Reset clears the flags.
+and the tracking unit reads the flag at cycle 36 of every beat and uses it
+at loop beats. The result of a loop beat reaches the PLL after that read,
+and the channel's next loop beat is at least 255 beats later, so the flag
+used is always the lock of the channel's previous result, whatever the
+other channels do. LOCK falling is therefore acted on one symbol after
+the PLL drops it. Reset clears the flags.
 
 7.3 States and events
 ---------------------
@@ -435,10 +479,10 @@ The channel state is held in the track row and computed for every beat. The
 transitions and their paths are listed below. A REACQ event goes through the
 event store of the context engine, which applies it at the channel's beat
 with IDX + 8, where it sets REACQ in the tag. Every unit then acts on that
-beat: the search empties its list and sets SEARCHING, the tracking unit
-enters SEARCH and drops a pending handoff, the derotator zeroes its word,
-the PLL restarts, and the synchronizer restarts its history and, with
-``REACQ_IDLE``, goes idle.
+beat: the search empties its list, restarts its fill count and sets
+SEARCHING, the tracking unit enters SEARCH and drops a pending handoff, the
+derotator zeroes its word, the PLL restarts, and the synchronizer restarts
+its history and, with ``REACQ_IDLE``, goes idle.
 
 ===========  ===========  ============================  ========================
 From         To           Decided by                    Path
@@ -484,9 +528,7 @@ narrow target of the Mintaka-RX microarchitecture, section 5.1, holds.
 ===============
 
 The banks of a channel are listed below with their width and storage at 128
-channels. Widths marked as fixed come from the defines and the elaborated
-Mintaka-RX modules. The tracking unit's rows are set by the algorithm
-document and are not yet counted.
+channels. The widths come from the defines and the elaborated modules.
 
 ===============================  ===========  ================================
 Bank                             Bits         Storage at 128 channels
@@ -503,11 +545,11 @@ search bank                      477          SRAM macros
 handoff store                    34           Two-port SRAM macro
 handoff pending                  1            Flip-flops
 fll history                      74           Two-port SRAM macros
-track, corr                      open         SRAM macros
+track, corr                      709, 332     SRAM macros
 lock flag                        1            Flip-flops
-pll                              181          SRAM macros
+pll                              213          SRAM macros
 sync                             96           SRAM macros
-Total without track and corr     2,710
+Total                            3,783
 registers (``mtk_regs``)         157          Five 256 x 32 two-port macros
 ===============================  ===========  ================================
 
@@ -660,7 +702,8 @@ reset values for that beat. The search restarts its fill count, floor and
 list. The tracking unit enters SEARCH, discards a pending handoff and writes
 zero history entries with the new GEN. The synchronizer aborts a frame in
 progress on a discard clear. A REACQ is not a clear: the search keeps its
-line, fill count and floor, and the derotator, PLL and synchronizer restart.
+line and floor and restarts its fill count, and the derotator, PLL and
+synchronizer restart.
 
 After ``rst_n`` every channel is disabled, the pending and lock flags and the
 code table are zero, and the register RAM reads its reset values through the
@@ -689,3 +732,69 @@ Unit                  Array             Bits    Reason
 ``mtk_regs``          Code table and    1,152   Read by two units in every
                       generations               cycle, not per channel
 ====================  ================  ======  ================================
+
+13 Formal proofs
+================
+
+The code search is proved with SymbiYosys on the RTL of ``mtk_ds_search``
+and its units, with the RAM wrappers as flip-flop arrays. The formal tops
+and the script are in ``formal/ds_search``. The beats of every proof are
+free, with ``s_valid`` at most once in 16 cycles and none during reset. The
+first beat of a channel after reset carries CLR, a CLR beat may carry any
+SIDX, and every other beat carries its channel's previous SIDX plus one.
+The matched-filter input, the code chips and the bin stream of the
+candidate proof are free. Values that the RTL leaves undefined, such as an
+out-of-range select, are taken as free inputs.
+
+The proofs are listed below. Each task ran on two cores with
+``sby -j 2 -f ds_search.sby`` in ``formal/ds_search``, which took 7 min
+21 s in all on a loaded machine. The times listed are those of each task
+in that run.
+
+===========  ========  =============  ======  ==================================
+Task         Channels  Engine         Time    Property
+===========  ========  =============  ======  ==================================
+progress2    2         PDR,           100 s   ``m_valid`` exactly once per
+                       unbounded              beat, ``SEARCH_LAT`` after it, at
+                                              most 112; the line, FFT and row
+                                              write of each beat at their fixed
+                                              offsets
+progress4    4         PDR,           111 s   As progress2
+                       unbounded
+pairing2     2         PDR,           233 s   A half is evaluated only on a
+                       unbounded              beat of its own parity, never
+                                              both; an evaluated odd half
+                                              follows the evaluated even half
+                                              of the same channel with no
+                                              other beat of that channel
+                                              between, and carries neither CLR
+                                              nor REACQ; one row write per beat,
+                                              to its own channel
+pairing4     4         PDR,           439 s   As pairing2
+                       unbounded
+line2        2         PDR,           105 s   One write per even-j beat at its
+                       unbounded              phase, to the row and byte of
+                                              sample j / 2; eight reads per
+                                              beat at their phases, all rows of
+                                              the hypothesis's sub-line of the
+                                              beat's own channel
+line4        4         PDR,           107 s   As line2
+                       unbounded
+fft          n/a       k-induction,   329 s   Every stream stage holds one beat
+                       48 steps               for exactly 16 cycles in tau
+                                              order; ``m_start`` at ``FFT_LAT``
+                                              with the beat's tag; lanes valid
+                                              only in the 16 cycles after
+                                              ``m_start``, each kept bin of the
+                                              beat's half exactly once
+===========  ========  =============  ======  ==================================
+
+The pairing proofs check the candidate unit alone, with its bank, and
+together with the legal SIDX sequence they give that no hypothesis is
+evaluated twice within one SIDX period. A separate proof of that property
+on one watched hypothesis did not close within ten minutes and is not part
+of the script. Channel isolation of the search by a miter of two copies is
+not yet proved. The bound checkers of the units hold these properties in
+simulation, as concurrent assertions except the count of kept bins, which
+is a procedural check, and the stage order, which is asserted at the last
+butterfly only.
