@@ -829,6 +829,11 @@ Handoff code error, 99th percentile             0.93 half chip
 Handoff carrier error, 99th percentile          74.7 Hz
 ==============================================  ===============================
 
+These acquisition figures were measured with the tracking model before its
+schedule was aligned with the tracking unit's (handoff at j + 8, symbol loops
+on the next beat). The alignment moved every tracking figure of section 5.1
+by 0.01 dB or less, and the acquisition point has not been rerun since.
+
 A handoff at a wrong cell is counted as a false detection, so the channel
 is blind for a drawn time and the search starts again. The handoff carries
 the bin of the candidate's entry, and a noisy entry can pick a neighbour
