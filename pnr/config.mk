@@ -45,6 +45,11 @@ export TNS_END_PERCENT        = 100
 export SETUP_SLACK_MARGIN     = 0.05
 export HOLD_SLACK_MARGIN      = 0.2
 
+# Repair to 20 % inside the capacitance and slew limits, because routing
+# added 0.02 pF to a bank write-buffer output repaired exactly to its limit
+export CAP_MARGIN             = 20
+export SLEW_MARGIN            = 20
+
 # The reset is timed once repair_design has buffered it
 export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(PNR_DIR)/reset_timing.tcl
 export PRE_CTS_TCL                      = $(PNR_DIR)/reset_timing.tcl
