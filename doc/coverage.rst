@@ -334,29 +334,15 @@ has been shown to be unreachable.
 5 Results
 =========
 
-The figures below were measured with
-``python3 dv/coverage/run_coverage.py --jobs 6 --build build/ds-coverage/full``,
-which is ``make coverage`` with six parallel runs and its own build folder.
-The run started on commit ``320f9a6`` and took 4,870 s on a machine shared
-with other jobs. Its simulations took 1,908 s of processor time, 889 s of it
-in the Mintaka-DS tests. The builds were not timed apart, so the
-twelve-minute budget of section 2 has not been confirmed on the eight cores
-of ``make ci``.
-
-Commits that landed during the run, up to ``5d19bce``, changed
-``mtk_ds_cand.v`` and ``mtk_burst_det.v`` between builds that use them and
-moved their lines. The data of the builds is merged by line number, so the
-figures of those two files mix two versions (section 6). The Mintaka-DS top
-level was built before the burst detector's RSSI offset and the THRESH reset
-value of 47 were committed. Both totals meet the 90 % target.
-
-Of the 288 tests run, 287 passed. ``clear_at_commit_8ch`` of the context
-engine failed, because Verilator's random sequence at seed 52 misses one of
-the commit-cycle cases that the test requires. It passes in the simulator
-and is now in the ``LEFT_OUT`` table. A failed test adds no coverage, so the
-figures are those of the set as it now stands, but the run itself exited
-with 1. The Mintaka-RX figures are measured afresh, because the reused
-modules gained the Mintaka-DS parameters.
+The figures below were measured by ``make coverage`` as the coverage step
+of ``make ci``, on a clean clone of the committed design with eight cores.
+The step took 1,303 s, and its simulations 7,816 s of processor time. Every
+build and run of the set completed, and both totals meet the 90 % target.
+``clear_at_commit_8ch`` of the context engine is left out of the set,
+because Verilator's random sequence at seed 52 misses one of the
+commit-cycle cases that the test requires; it passes in the simulator. The
+Mintaka-RX figures are measured afresh, because the reused modules gained
+the Mintaka-DS parameters.
 
 The figures per unit are listed below.
 
@@ -366,7 +352,7 @@ Unit                       Lines         Lines %  Branches      Branches %
 Input scheduler            10 of 10      100.0    22 of 22      100.0
 Context engine             45 of 45      100.0    78 of 78      100.0
 AGC                        66 of 66      100.0    52 of 52      100.0
-Burst detector             66 of 66      100.0    71 of 72      98.6
+Burst detector             51 of 51      100.0    36 of 36      100.0
 Derotator and decimator    327 of 327    100.0    72 of 72      100.0
 Filter array               120 of 120    100.0    76 of 76      100.0
 Carrier estimator          121 of 121    100.0    138 of 138    100.0
@@ -378,13 +364,13 @@ Registers                  118 of 118    100.0    172 of 172    100.0
 Top level                  none          none     none          none
 DS search line             23 of 23      100.0    16 of 16      100.0
 DS FFT                     287 of 289    99.3     32 of 32      100.0
-DS candidates              164 of 164    100.0    128 of 130    98.5
+DS candidates              117 of 117    100.0    79 of 80      98.8
 DS code search             none          none     none          none
 DS tracking unit           187 of 193    96.9     251 of 254    98.8
 DS top level               7 of 7        100.0    12 of 12      100.0
-Mintaka-RX units           1319 of 1325  99.5     1096 of 1104  99.3
-Mintaka-DS units           668 of 676    98.8     439 of 444    98.9
-Total                      1987 of 2001  99.3     1535 of 1548  99.2
+Mintaka-RX units           1304 of 1310  99.5     1061 of 1068  99.3
+Mintaka-DS units           621 of 629    98.7     390 of 394    99.0
+Total                      1925 of 1939  99.3     1451 of 1462  99.2
 =========================  ============  =======  ============  ==========
 
 All 27 frame bins were hit, over 231 frames of the 46 passed Mintaka-RX
