@@ -366,8 +366,8 @@ search's multipliers, the context of about 2.8 kbit per channel and the
 matched filter's 12 of 14 issue cycles on three multipliers. Findings D1 to
 D6 come from that review. D7 to D13 were found while the architecture was
 written, by working the cases through the reused modules. D14 to D21 come
-from a review of the written architecture, by a reviewer who had only the
-requirements and the DS documents. Model runs are
+from a second review, of the written architecture, made from the
+requirements and the DS documents alone. Model runs are
 those of ``make ds-model``, and tests are named ``top_ds/name`` (top level) and
 ``ds_search/name`` or ``ds_track/name`` (units).
 
