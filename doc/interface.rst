@@ -199,7 +199,7 @@ is high on the last word, which is word 2 for a frame of length 0. A frame of
 length L is 3 + ceil(L / 4) words long.
 
 0 dBFS is the power of a sample whose I and Q are both 2047, so a full-scale
-complex tone reads -3 dBFS and a full-scale real tone -6 dBFS.
+complex tone has a power of -3 dBFS and a full-scale real tone -6 dBFS.
 
 6.2 Flow
 --------
@@ -207,8 +207,9 @@ complex tone reads -3 dBFS and a full-scale real tone -6 dBFS.
 The stream follows AXI4-Stream rules. Once ``m_axis_tvalid`` is high, it and
 the other outputs hold until ``m_axis_tready`` is high. Frames are never
 interleaved. With ``m_axis_tready`` held high, a frame leaves at one word per
-clock. The last word of a frame leaves within 256 clocks of the channel's
-last CRC symbol when the sink is ready and no other frame waits.
+clock. The last word of a frame leaves within 256 clocks of the departure
+from the input FIFO of the beat at which the channel's last CRC symbol is
+decided, when the sink is ready and no other frame waits.
 
 Frames leave in the order in which they end (their CRC is received). Each
 channel has two frame pages. A frame takes a page at sync found and releases
@@ -385,7 +386,9 @@ Offset   Name             Access  Reset        Content
 0x000    ID               RO      0x4D544B52   Block identifier
 0x004    VERSION          RO      0x00010000   Version 1.0
 0x008    PARAM            RO      N            [7:0] ``NUM_CHANNELS``
-0x00C    IRQ_ENABLE       RW      0            [0] frame, [1] CRC, [2] overrun
+0x00C    IRQ_ENABLE       RW      0            [0] frame, [1] CRC, [2] overrun;
+                                               [31:3] read 0 and ignore
+                                               writes
 0x010    IRQ_STATUS       RO      0            [2:0] summaries (section 8.5)
 0x014    LEVELS           RO      0            [8:0] input FIFO level,
                                                [24:16] frame queue level
@@ -401,7 +404,10 @@ Offset   Name             Access  Reset        Content
 In the pending words at offset B + 4w, bit k belongs to channel 32w + k. Bits
 of absent channels read 0. The frame queue level in ``LEVELS`` counts the
 frames queued for output whose last word has not yet been transferred, 0 to
-256.
+256. A read that completes in cycle C shows the input FIFO level after the
+transfers and departures up to cycle C - 3, and counts a frame in the frame
+queue level until its last word has been transferred in cycle C - 4 or
+earlier.
 
 ``FRAMES_OUT`` counts a frame when its last word is transferred, not when it
 is queued, so a read that completes in cycle C includes the frames whose
@@ -486,7 +492,9 @@ Other bits read 0 and ignore writes. A write whose RATE is 3, with strobe 0
 set, completes with ``s_apb_pslverr`` high and changes no field of ``CFG``.
 
 The fields of ``STATUS`` are listed below. ``BUSY``, ``LOCK``, ``SQ_OPEN``,
-``RSSI`` and ``FREQ`` are refreshed at every symbol of the channel.
+``RSSI`` and ``FREQ`` are refreshed at every symbol of the channel. Until
+the channel's first symbol after an enable, they keep the values of its
+last symbol before it (0 after reset).
 
 =========  ========  ==========================================================
 Field      Bits      Meaning
@@ -498,7 +506,8 @@ CFG_PEND   [3]       A written ENABLE or RATE waits to take effect: the
                      written ENABLE differs from ACTIVE, or both are 1 and
                      the written RATE differs from the RATE in effect
 ACTIVE     [4]       ENABLE in effect
-RATE       [6:5]     RATE in effect
+RATE       [6:5]     RATE in effect; while ACTIVE is low, the RATE last in
+                     effect (0 after reset)
 RSSI       [15:8]    RSSI of the channel in dBFS, signed (section 9.3)
 FREQ       [31:16]   Current carrier offset estimate, as header FREQ
 =========  ========  ==========================================================
@@ -560,7 +569,9 @@ Writing ENABLE = 1 to a disabled channel takes effect when the write
 completes. Beats of the channel transferred in the completion cycle or later
 are accepted, and ``STATUS.ACTIVE`` reads 1. The channel's next beat starts
 from its initial state: squelch closed, gain and loops at their reset
-values, acquisition mode, no frame in progress, beat count 0.
+values, acquisition mode, no frame in progress, beat count 0. A burst whose
+preamble starts 4 symbols or more after the enable completes is acquired
+like any other.
 
 A clear, by a write of 1 to ``CMD.CLEAR``, returns an enabled channel to its
 initial state at its first beat that leaves the input FIFO after the write
