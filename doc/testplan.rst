@@ -297,6 +297,24 @@ header_clip           Bursts from 6 dB below to 3 dB above full scale, which
                       clipped input
 header_inverted       ``INVERTED`` of inverted and upright bursts sent with
                       zero carrier phase, at every rate and both level edges
+est_stale_sync_err    Back-to-back bursts, the first with 0x22DB in place of
+                      the sync word, the second a good frame 10 to 50 symbols
+                      later, delivered with its header in bounds
+est_stale_len_abort   Same with a first frame aborted at its length byte
+                      (0xA0), its 32-byte payload still sent
+est_stale_squelch     Same with a first burst at -45 dBFS under the squelch
+                      (``SQ_LEVEL`` 35) and the second at -25 dBFS 20 to 60
+                      symbols later
+est_stale_clean_0     Noise-free input, a first burst with two sync-word
+                      errors and a good frame 40 symbols later, at 9.6 kbaud
+est_stale_clean_1     Same at 4.8 kbaud
+est_stale_clean_2     Same at 2.4 kbaud
+est_tail_strong_1     Bursts at -25 dBFS over noise at -74 dBFS, 60 to 70
+                      symbols after the enable, SNR 18 dB or more, at 4.8
+                      kbaud
+est_tail_strong_2     Same at 2.4 kbaud
+est_tail_enable_0     Bursts at 25 dB Es/N0 whose pulse starts 0 to 8 symbols
+                      after the enable, at 9.6 kbaud
 ====================  ==========================================================
 
 The acquisition tests send 400 bursts with 4-byte payloads at 10 dB Eb/N0,
@@ -321,6 +339,17 @@ The isolation invariant holds when the lines of channel 5 are identical in the
 results of the four isolation folders. The result checker makes that
 comparison in its comparison mode, in the three comparison tests of the test
 list, once the folders have run.
+
+The ``est_`` tests run sixteen channels, one pair or one burst on each, with
+4-byte payloads and carrier and clock offsets drawn over the whole range for
+every burst. In the pair tests the first burst starts no frame and is listed
+as absent, and its first symbol is at symbol 40 after the enable. The noise
+gives 20 dB Es/N0 at -30 dBFS, so the squelch at its reset level is open on
+it, except in the noise-free ``est_stale_clean`` tests. No 16-bit window of a
+first burst other than its sync-word field lies within one error of the sync
+word in either polarity, so none can start a frame. The transmitter's pulse
+extends 12 symbols on either side of each symbol, and the gaps are counted
+between symbol centres.
 
 5 Cover points
 ==============

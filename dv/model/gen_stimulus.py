@@ -38,6 +38,7 @@ from scipy.special import erfc
 import airframe
 import channel
 import scenarios_acq
+import scenarios_estimate
 import scenarios_meta
 import scenarios_reacq
 
@@ -387,6 +388,7 @@ for _x in (4, 6, 7, 8, 10):
     SCENARIOS["awgn_ebn0_%d" % _x] = sc_awgn(float(_x), False)
     SCENARIOS["offset_awgn_ebn0_%d" % _x] = sc_awgn(float(_x), True)
 SCENARIOS.update(scenarios_acq.scenarios(sys.modules[__name__]))
+SCENARIOS.update(scenarios_estimate.scenarios(sys.modules[__name__]))
 SCENARIOS.update(scenarios_meta.scenarios(sys.modules[__name__]))
 SCENARIOS.update(scenarios_reacq.scenarios(sys.modules[__name__]))
 
