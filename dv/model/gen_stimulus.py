@@ -39,6 +39,7 @@ import airframe
 import channel
 import scenarios_acq
 import scenarios_estimate
+import scenarios_impulse_header
 import scenarios_meta
 import scenarios_reacq
 
@@ -389,6 +390,7 @@ for _x in (4, 6, 7, 8, 10):
     SCENARIOS["offset_awgn_ebn0_%d" % _x] = sc_awgn(float(_x), True)
 SCENARIOS.update(scenarios_acq.scenarios(sys.modules[__name__]))
 SCENARIOS.update(scenarios_estimate.scenarios(sys.modules[__name__]))
+SCENARIOS.update(scenarios_impulse_header.scenarios(sys.modules[__name__]))
 SCENARIOS.update(scenarios_meta.scenarios(sys.modules[__name__]))
 SCENARIOS.update(scenarios_reacq.scenarios(sys.modules[__name__]))
 

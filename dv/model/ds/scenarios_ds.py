@@ -424,6 +424,39 @@ def sc_narrowband(rng, args):
     return scenario
 
 
+def sc_header_rssi(rng, args):
+    # Bursts of 16 to 24 bytes at 10 to 13 dB Eb/N0. Channel 0 sits at the
+    # positive offset corner, channels 1, 8 to 11 and 16 to 31 at -40.7 dBFS
+    # and 10 dB, and the others are drawn over the range.
+    def drawn():
+        return (float(rng.uniform(-45.0, -25.0)), float(rng.uniform(10.0, 13.0))) + \
+            random_offsets(rng)
+
+    def add(plans, ch, level, ebn0, freq, ppm):
+        plan = Plan(code=(5 * ch + 3) % 16, noise_dbfs=level - float(ds_channel.signal_dbfs(
+            ebn0, 0.0)))
+        plan.lead = float(rng.uniform(1.0, 3.0))
+        plan.bursts.append(Burst(payload(rng, int(rng.integers(16, 25))), code=plan.code,
+                                 level=level, freq=freq, ppm=ppm,
+                                 offset=float(rng.uniform(0, 4))))
+        plans[ch] = plan
+
+    plans = {}
+    cases = [(-35.0, 13.0, RANGE_HZ, RANGE_PPM), (-40.7, 10.0) + random_offsets(rng)]
+    cases += [drawn() for ch in range(2, 8)]
+    for ch, case in enumerate(cases):
+        add(plans, ch, *case)
+    cases = [(-40.7, 10.0) + random_offsets(rng) for ch in range(8, 12)]
+    cases += [drawn() for ch in range(12, 16)]
+    for ch, case in enumerate(cases, 8):
+        add(plans, ch, *case)
+    for ch in range(16, 32):
+        add(plans, ch, -40.7, 10.0, *random_offsets(rng))
+    scenario = Scenario(plans, "deliver")
+    zero_counts(scenario, plans, ("OVR_CNT", "ABT_CNT"))
+    return scenario
+
+
 def sc_mid_burst_writes(rng, args):
     # Channel 0 changes CODE, channel 1 has its table entry written with the
     # chips it already holds, channel 2 is cleared, all in the payload. Each
@@ -559,6 +592,7 @@ SCENARIOS = {
     "impulse_preamble": sc_impulse_preamble,
     "narrowband": sc_narrowband,
     "mid_burst_writes": sc_mid_burst_writes,
+    "hdr_rssi": sc_header_rssi,
     "isolation_A": sc_isolation("idle"),
     "isolation_B": sc_isolation("saturated"),
     "isolation_C": sc_isolation("noise"),
