@@ -317,6 +317,30 @@ est_tail_enable_0     Bursts at 25 dB Es/N0 whose pulse starts 0 to 8 symbols
                       after the enable, at 9.6 kbaud
 ====================  ==========================================================
 
+The tests below send impulses longer than the blanking hold and check the
+header fields at the edges of their conditions. Every impulse is 6
+consecutive beats of random phase, 30 dB above the burst power, and every
+burst has its own carrier and clock offsets drawn over the full range.
+
+=====================  ========================================================
+Test                   Requirement or corner case
+=====================  ========================================================
+impulse_long           Four impulses in each 32-byte payload at 9.6 kbaud and
+                       15 dB Es/N0, 16 frames. Every frame is delivered, with
+                       ``CRC_ERR`` allowed, none is aborted and the header
+                       fields hold their bounds
+impulse_long_one       Same with one impulse per payload, 128 frames
+impulse_long_preamble  One impulse inside the preamble, 72 frames of 16 bytes
+                       at the three rates, every frame delivered
+hdr_rssi_4k8_low       RSSI of 4-byte frames at 4.8 kbaud and 4 to 5 dB Es/N0,
+                       half of the channels at exactly 4 dB, -40 to -25 dBFS
+hdr_snr_2k4_short      SNR of frames of 0 to 4 bytes at 2.4 kbaud and 20 dB
+                       Es/N0, -40 to -20 dBFS, 128 frames
+ds_hdr_rssi            Mintaka-DS RSSI of bursts of 16 to 24 bytes at 10 to
+                       13 dB Eb/N0, one at -35 dBFS, 2.4 kHz and 100 ppm and
+                       21 at -40.7 dBFS and 10 dB, 32 bursts
+=====================  ========================================================
+
 The acquisition tests send 400 bursts with 4-byte payloads at 10 dB Eb/N0,
 four on each of 100 channels, so at most 4 may be lost. Each burst follows
 16 to 200 symbols of noise and has its own random level (-35 to -20 dBFS),
