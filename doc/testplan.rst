@@ -364,16 +364,16 @@ results of the four isolation folders. The result checker makes that
 comparison in its comparison mode, in the three comparison tests of the test
 list, once the folders have run.
 
-The ``est_`` tests run sixteen channels, one pair or one burst on each, with
-4-byte payloads and carrier and clock offsets drawn over the whole range for
-every burst. In the pair tests the first burst starts no frame and is listed
-as absent, and its first symbol is at symbol 40 after the enable. The noise
-gives 20 dB Es/N0 at -30 dBFS, so the squelch at its reset level is open on
-it, except in the noise-free ``est_stale_clean`` tests. No 16-bit window of a
-first burst other than its sync-word field lies within one error of the sync
-word in either polarity, so none can start a frame. The transmitter's pulse
-extends 12 symbols on either side of each symbol, and the gaps are counted
-between symbol centres.
+The ``est_`` tests run sixteen channels (``est_tail_enable_0`` 128), one pair
+or one burst on each, with 4-byte payloads and carrier and clock offsets
+drawn over the whole range for every burst. In the pair tests the first
+burst starts no frame and is listed as absent, and its first symbol is at
+symbol 40 after the enable. The noise gives 20 dB Es/N0 at -30 dBFS, so the
+squelch at its reset level is open on it, except in the noise-free
+``est_stale_clean`` tests. No 16-bit window of a first burst other than its
+sync-word field lies within one error of the sync word in either polarity,
+so none can start a frame. The transmitter's pulse extends 12 symbols on
+either side of each symbol, and the gaps are counted between symbol centres.
 
 5 Cover points
 ==============

@@ -48,6 +48,7 @@ TAIL_NOISE_DBFS = -74.0
 TAIL_LEVEL = -25.0
 TAIL_FIRST = (60.0, 70.0)         # first symbol after the enable
 TAIL_EXAMPLE = (200.6, 27.0)      # carrier Hz and clock ppm of channel 0 at 4.8 kbaud
+ENABLE_CHANNELS = 128
 ENABLE_ESN0_DB = 25.0
 ENABLE_LEAD = (0.0, 8.0)          # pulse start after the enable
 
@@ -138,9 +139,8 @@ def first_frame(kit, rng, kind, rate, level):
     freq, ppm = random_offsets(rng)
     gap = FIRST_SYMBOL - channel.PULSE_SPAN
     if kind == "length":
-        frame = kit.Frame(abort_payload(rng), rate=rate, gap=gap, level=level, freq=freq,
-                          ppm=ppm, length=ABORT_LENGTH)
-        return frame
+        return kit.Frame(abort_payload(rng), rate=rate, gap=gap, level=level, freq=freq,
+                         ppm=ppm, length=ABORT_LENGTH)
     if kind == "squelch":
         return kit.Frame(kit.random_payload(rng, PAIR_LENGTH), rate=rate, gap=gap, level=level,
                          freq=freq, ppm=ppm, absent=True)
@@ -151,12 +151,12 @@ def first_frame(kit, rng, kind, rate, level):
     return frame
 
 
-def stale_pairs(kit, kind, rate=0, channels=PAIR_CHANNELS):
+def stale_pairs(kit, kind, rate=0):
     """One pair per channel: a burst that starts no frame, then a good frame."""
     def build(rng, args):
         send_raw_bits()
         plans = {}
-        for ch in range(channels):
+        for ch in range(PAIR_CHANNELS):
             if kind == "clean":
                 first_level = second_level = float(rng.uniform(*CLEAN_LEVELS))
                 plan = kit.Plan(rate=rate)
@@ -209,7 +209,7 @@ def tail_enable(kit, rate):
     enable."""
     def build(rng, args):
         plans = {}
-        for ch in range(TAIL_CHANNELS):
+        for ch in range(ENABLE_CHANNELS):
             plan = kit.Plan(rate=rate, noise=kit.ebn0_noise(PAIR_LEVEL, rate, ENABLE_ESN0_DB))
             freq, ppm = random_offsets(rng)
             plan.frames.append(kit.Frame(kit.random_payload(rng, PAIR_LENGTH), rate=rate,
