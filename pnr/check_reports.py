@@ -16,6 +16,9 @@ CORNERS = ("slow", "fast")
 FIGURE = re.compile(r"^(\w+)\s+(\w+)\s+(\S+)$")
 STEP = re.compile(r"^(smoke|reset_x|equivalence)\s+(PASS|FAIL)\b\s*(.*)$")
 
+# Routed hold slack that every corner must keep over the SDC's uncertainty
+HOLD_MARGIN = 0.2
+
 problems = []
 
 
@@ -103,13 +106,15 @@ def main():
 
     # Timing
     for corner in CORNERS:
-        for name, label in (("setup_slack", "Worst setup slack"),
-                            ("hold_slack", "Worst hold slack")):
+        for name, label, limit in (
+                ("setup_slack", "Worst setup slack", 0.0),
+                ("hold_slack", "Worst hold slack", HOLD_MARGIN)):
             value = number(figures, name, corner)
-            verdict = ""
-            if value is not None and value < 0:
-                verdict = "VIOLATION"
-                problems.append(f"{label.lower()} at {corner}: {value:.3f} ns")
+            verdict = f"at least {limit:.3f}"
+            if value is not None and value < limit:
+                verdict = f"VIOLATION, under {limit:.3f}"
+                problems.append(f"{label.lower()} at {corner}: {value:.3f} ns,"
+                                f" under {limit:.3f} ns")
             rows.append((f"{label}, {corner} (ns)",
                          "" if value is None else f"{value:.3f}", verdict))
     if ("reset_timed", "all") in figures:

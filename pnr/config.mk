@@ -43,7 +43,11 @@ export PDN_TCL                = $(PNR_DIR)/pdn.tcl
 export PLACE_DENSITY          = 0.55
 export TNS_END_PERCENT        = 100
 export SETUP_SLACK_MARGIN     = 0.05
-export HOLD_SLACK_MARGIN      = 0.2
+
+# Hold is repaired to 0.5 ns on estimated parasitics, so that the routed
+# design keeps the 0.2 ns that the report check asks. The extracted routes
+# left up to 0.23 ns less hold slack than the estimate, mostly through skew.
+export HOLD_SLACK_MARGIN      = 0.5
 
 # Repair to 20 % inside the capacitance and slew limits, because routing
 # added 0.02 pF to a bank write-buffer output repaired exactly to its limit

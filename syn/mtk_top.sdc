@@ -9,9 +9,10 @@ set clock_period 12.716
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty -setup 0.25 [get_clocks clk]
 
-# Hold is checked on the propagated clock tree, where the layout adds its own
-# hold margin, so only a small uncertainty is added for it. The setup figure
-# on hold as well made every short register path a hold violation.
+# Hold takes a small uncertainty, because launch and capture share one clock
+# edge. The routed design must keep at least 0.2 ns of hold slack over it at
+# both corners, which the layout's report check enforces, to cover on-chip
+# variation and parasitic error, since no derate is set.
 set_clock_uncertainty -hold 0.05 [get_clocks clk]
 
 # ----------------------------------------------------------------------------
