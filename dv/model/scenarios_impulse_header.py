@@ -142,5 +142,5 @@ def scenarios(kit):
         "impulse_long_one": impulse_payload(kit, 1, 64, 2),
         "impulse_long_preamble": impulse_preamble(kit, 24, 3),
         "hdr_rssi_4k8_low": rssi_low(kit, 16, 16),
-        "hdr_snr_2k4_short": snr_short(kit, 16, 8),
+        "hdr_snr_2k4_short": snr_short(kit, 32, 8),
     }
