@@ -335,7 +335,7 @@ impulse_long_preamble  One impulse inside the preamble, 72 frames of 16 bytes
 hdr_rssi_4k8_low       RSSI of 4-byte frames at 4.8 kbaud and 4 to 5 dB Es/N0,
                        half of the channels at exactly 4 dB, -40 to -25 dBFS
 hdr_snr_2k4_short      SNR of frames of 0 to 4 bytes at 2.4 kbaud and 20 dB
-                       Es/N0, -40 to -20 dBFS, 128 frames
+                       Es/N0, -40 to -20 dBFS, 256 frames
 ds_hdr_rssi            Mintaka-DS RSSI of bursts of 16 to 24 bytes at 10 to
                        13 dB Eb/N0, one at -35 dBFS, 2.4 kHz and 100 ppm and
                        21 at -40.7 dBFS and 10 dB, 32 bursts
