@@ -127,6 +127,12 @@ def abort_payload(rng):
             return payload
 
 
+def quiet_counters(plans, aborts=0):
+    """No CRC failure on any channel, and no abort but the expected ones."""
+    return ([("ABT_CNT", ch, aborts) for ch in plans]
+            + [("CRC_CNT", ch, 0) for ch in plans])
+
+
 def random_offsets(rng):
     return float(rng.uniform(-2400.0, 2400.0)), float(rng.uniform(-100.0, 100.0))
 
@@ -177,7 +183,8 @@ def stale_pairs(kit, kind, rate=0):
                                          gap=follow - 2 * channel.PULSE_SPAN,
                                          level=second_level, freq=freq, ppm=ppm))
             plans[ch] = plan
-        return dict(plans=plans, criterion="exact")
+        aborts = 1 if kind == "length" else 0
+        return dict(plans=plans, criterion="exact", counters=quiet_counters(plans, aborts))
     return build
 
 
@@ -200,7 +207,7 @@ def tail_strong(kit, rate):
                                          gap=first - channel.PULSE_SPAN, level=TAIL_LEVEL,
                                          freq=freq, ppm=ppm))
             plans[ch] = plan
-        return dict(plans=plans, criterion="exact")
+        return dict(plans=plans, criterion="exact", counters=quiet_counters(plans))
     return build
 
 
@@ -216,7 +223,7 @@ def tail_enable(kit, rate):
                                          gap=float(rng.uniform(*ENABLE_LEAD)), level=PAIR_LEVEL,
                                          freq=freq, ppm=ppm))
             plans[ch] = plan
-        return dict(plans=plans, criterion="exact")
+        return dict(plans=plans, criterion="exact", counters=quiet_counters(plans))
     return build
 
 
