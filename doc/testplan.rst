@@ -364,8 +364,9 @@ results of the four isolation folders. The result checker makes that
 comparison in its comparison mode, in the three comparison tests of the test
 list, once the folders have run.
 
-The ``est_`` tests run sixteen channels (``est_tail_enable_0`` 128), one pair
-or one burst on each, with 4-byte payloads and carrier and clock offsets
+The ``est_`` tests run one pair or one burst on each of 16 channels (64 in
+``est_stale_len_abort`` and ``est_tail_strong``, 128 in
+``est_tail_enable_0``), with 4-byte payloads and carrier and clock offsets
 drawn over the whole range for every burst. In the pair tests the first
 burst starts no frame and is listed as absent, and its first symbol is at
 symbol 40 after the enable. The noise gives 20 dB Es/N0 at -30 dBFS, so the

@@ -32,6 +32,7 @@ BAD_SYNC_WORD = 0x22DB
 BAD_SYNC_BYTES = 6
 ABORT_LENGTH = 0xA0
 ABORT_PAYLOAD = 32
+ABORT_PAIRS = 64
 SYNC_ERR_RESET = 1
 
 SQUELCH_LEVEL = 35
@@ -43,7 +44,7 @@ CLEAN_ERRORS = 2
 CLEAN_FOLLOW = 40.0
 CLEAN_LEVELS = (-35.0, -20.0)
 
-TAIL_CHANNELS = 16
+TAIL_CHANNELS = 64
 TAIL_NOISE_DBFS = -74.0
 TAIL_LEVEL = -25.0
 TAIL_FIRST = (60.0, 70.0)         # first symbol after the enable
@@ -157,12 +158,12 @@ def first_frame(kit, rng, kind, rate, level):
     return frame
 
 
-def stale_pairs(kit, kind, rate=0):
+def stale_pairs(kit, kind, rate=0, pairs=None):
     """One pair per channel: a burst that starts no frame, then a good frame."""
     def build(rng, args):
         send_raw_bits()
         plans = {}
-        for ch in range(PAIR_CHANNELS):
+        for ch in range(pairs or PAIR_CHANNELS):
             if kind == "clean":
                 first_level = second_level = float(rng.uniform(*CLEAN_LEVELS))
                 plan = kit.Plan(rate=rate)
@@ -230,7 +231,7 @@ def tail_enable(kit, rate):
 def scenarios(kit):
     table = {
         "est_stale_sync_err": stale_pairs(kit, "sync"),
-        "est_stale_len_abort": stale_pairs(kit, "length"),
+        "est_stale_len_abort": stale_pairs(kit, "length", pairs=ABORT_PAIRS),
         "est_stale_squelch": stale_pairs(kit, "squelch"),
         "est_tail_enable_0": tail_enable(kit, 0),
     }
