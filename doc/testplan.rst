@@ -315,6 +315,7 @@ est_tail_strong_1     Bursts at -25 dBFS over noise at -74 dBFS, 60 to 70
 est_tail_strong_2     Same at 2.4 kbaud
 est_tail_enable_0     Bursts at 25 dB Es/N0 whose pulse starts 0 to 8 symbols
                       after the enable, at 9.6 kbaud
+est_tail_enable_35    Same at 35 dB Es/N0, 64 bursts
 ====================  ==========================================================
 
 The tests below send impulses longer than the blanking hold and check the
@@ -365,8 +366,8 @@ comparison in its comparison mode, in the three comparison tests of the test
 list, once the folders have run.
 
 The ``est_`` tests run one pair or one burst on each of 16 channels (64 in
-``est_stale_len_abort`` and ``est_tail_strong``, 128 in
-``est_tail_enable_0``), with 4-byte payloads and carrier and clock offsets
+``est_stale_len_abort``, ``est_tail_strong`` and ``est_tail_enable_35``, 128
+in ``est_tail_enable_0``), with 4-byte payloads and carrier and clock offsets
 drawn over the whole range for every burst. In the pair tests the first
 burst starts no frame and is listed as absent, and its first symbol is at
 symbol 40 after the enable. The noise gives 20 dB Es/N0 at -30 dBFS, so the

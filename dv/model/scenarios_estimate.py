@@ -51,6 +51,7 @@ TAIL_FIRST = (60.0, 70.0)         # first symbol after the enable
 TAIL_EXAMPLE = (200.6, 27.0)      # carrier Hz and clock ppm of channel 0 at 4.8 kbaud
 ENABLE_CHANNELS = 128
 ENABLE_ESN0_DB = 25.0
+ENABLE_HIGH_ESN0_DB = 35.0
 ENABLE_LEAD = (0.0, 8.0)          # pulse start after the enable
 
 
@@ -212,13 +213,13 @@ def tail_strong(kit, rate):
     return build
 
 
-def tail_enable(kit, rate):
-    """A burst at 25 dB Es/N0 whose pulse starts 0 to 8 symbols after the
+def tail_enable(kit, rate, esn0=ENABLE_ESN0_DB, channels=ENABLE_CHANNELS):
+    """A burst at esn0 dB Es/N0 whose pulse starts 0 to 8 symbols after the
     enable."""
     def build(rng, args):
         plans = {}
-        for ch in range(ENABLE_CHANNELS):
-            plan = kit.Plan(rate=rate, noise=kit.ebn0_noise(PAIR_LEVEL, rate, ENABLE_ESN0_DB))
+        for ch in range(channels):
+            plan = kit.Plan(rate=rate, noise=kit.ebn0_noise(PAIR_LEVEL, rate, esn0))
             freq, ppm = random_offsets(rng)
             plan.frames.append(kit.Frame(kit.random_payload(rng, PAIR_LENGTH), rate=rate,
                                          gap=float(rng.uniform(*ENABLE_LEAD)), level=PAIR_LEVEL,
@@ -234,6 +235,7 @@ def scenarios(kit):
         "est_stale_len_abort": stale_pairs(kit, "length", pairs=ABORT_PAIRS),
         "est_stale_squelch": stale_pairs(kit, "squelch"),
         "est_tail_enable_0": tail_enable(kit, 0),
+        "est_tail_enable_35": tail_enable(kit, 0, esn0=ENABLE_HIGH_ESN0_DB, channels=TAIL_CHANNELS),
     }
     for rate in range(3):
         table["est_stale_clean_%d" % rate] = stale_pairs(kit, "clean", rate)
