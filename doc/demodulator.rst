@@ -75,13 +75,14 @@ Otherwise                      P - (P - x) x ``AGC_SLOW``
 =============================  ===============================================
 
 A beat with 16 x < P is a low beat. Low beats in a row are counted and their
-powers summed, and any other unblanked beat restarts the count. The reload
-after ``AGC_DROP_RUN`` low beats lets the estimate follow a drop of 40 dB
-within 8 symbols, where the slow decay alone would take about 2400 beats.
+powers summed, and any other beat, blanked or not, restarts the count. The
+reload after ``AGC_DROP_RUN`` low beats lets the estimate follow a drop of
+40 dB within 8 symbols, where the slow decay alone would take about 2400
+beats.
 
-In tracking mode (tag TRACK) P is frozen and the low-beat count is held at
-zero. A REACQ or a clear releases it. A clear also restarts the channel with
-P at zero and no blanking in progress.
+In tracking mode (tag TRACK) P is frozen, and the low-beat count and the
+stretch count of section 3.2 are held at zero, until a REACQ or a clear. A
+clear also restarts the channel with P at zero and no blanking in progress.
 
 Because the attack is 32 times faster than the decay, P settles above the
 mean power of a signal whose envelope fluctuates. P settles at the power of a
@@ -93,14 +94,46 @@ not use P (section 3.4).
 3.2 Impulse blanking
 --------------------
 
-A beat is an impulse when x exceeds ``BLANK_FACTOR`` times the larger of P
-and ``BLANK_FLOOR``. The impulse and the next ``BLANK_HOLD`` beats leave the
-AGC as zero and do not enter P or the low-beat count. The first beat after a
-blanking hold is never taken for an impulse, so that a step up in level that
-outlasts the hold enters P and the estimate can attack. Without that rule a
-burst starting more than 12 dB above the previous level would be blanked for
-as long as it lasts. The floor keeps an empty channel (P = 0) from blanking
-its first beats of noise. Blanking also acts in tracking mode.
+A beat is over the threshold when x exceeds ``BLANK_FACTOR`` times the
+larger of P and ``BLANK_FLOOR``. Such a beat and the next ``BLANK_HOLD``
+beats leave the AGC as zero and do not enter P, and every beat over the
+threshold starts the hold again. Blanked beats in a row form a stretch, so an
+impulse is blanked for its whole length and the hold after it. The floor
+keeps an empty channel (P = 0) from blanking its first beats of noise.
+
+A step up in level looks like an impulse until it outlasts one. In
+acquisition mode the stretch counts its beats and sums x over its first
+``AGC_STEP_RUN`` beats, each x divided by 8 and truncated. A beat over the
+threshold that arrives when the stretch already holds ``AGC_STEP_RUN`` beats
+is a step. It is blanked, P is loaded with the mean of x over the first
+``AGC_STEP_RUN`` beats, and the stretch and the hold end. In tracking mode
+the stretch is not counted, so beats over the threshold are blanked for as
+long as they last. The count starts again at the REACQ that releases P.
+
+The outcome of an impulse or a step is listed below. The longest impulse
+blanked whole in acquisition mode, 8 beats, lasts 0.21 ms.
+
+=============================  ===============================================
+Input                          Outcome
+=============================  ===============================================
+Impulse of up to 8 beats       Blanked whole with its hold, P unchanged, in
+                               both modes
+Impulse of any length,         Blanked whole with its hold, P unchanged
+tracking mode
+Impulse of more than 8 beats,  Its first 9 beats blanked and P loaded with its
+acquisition mode               level, the rest passed at the AGC level. P
+                               falls back by the reload or the decay of
+                               section 3.1 once the impulse ends.
+Step, acquisition mode         P loaded on the 9th beat of the new level when
+                               every beat is over the threshold, and no later
+                               than the 11th when some dip below it. The
+                               beats up to the load are blanked.
+Step, tracking mode            Blanked up to the REACQ, then as in
+                               acquisition mode
+=============================  ===============================================
+
+A step therefore costs 9 to 11 beats, which is 2.25 to 2.75 symbols of the
+preamble at 9.6 kbaud, 1.1 to 1.4 at 4.8 kbaud and 0.6 to 0.7 at 2.4 kbaud.
 
 3.3 Gain
 --------
@@ -1395,6 +1428,8 @@ Parameter           Value            Meaning
 ``BLANK_FLOOR``     4                Smallest P of the impulse threshold,
                                      -63 dBFS
 ``BLANK_HOLD``      2                Neighbours blanked after an impulse
+``AGC_STEP_RUN``    8                Blanked beats in a row after which a
+                                     beat over the threshold is a step
 ``SQ_LEAK``         2^-6             In-band power average coefficient, per
                                      4-sps sample
 ``EST_LEAK``        2^-4             Carrier estimator sum coefficient, per

@@ -25,7 +25,7 @@ TIMING_INTEG_LIMIT = 2.0 ** -9   # timing integrator, cycle per 4-sps sample
 
 PARAMS = dict(
     agc_target=256.0, agc_fast=2.0 ** -3, agc_slow=2.0 ** -8, agc_drop_run=8,
-    blank_factor=16.0, blank_floor=4.0, blank_hold=2, gain_max=351.0,
+    blank_factor=16.0, blank_floor=4.0, blank_hold=2, agc_step_run=8, gain_max=351.0,
     freq_limit=6144.0, sq_level=60, sync_err=1, dot_run=8,
     search_timeout=128, frame_timeout=16, slip_window=32, lock_alpha=1 / 16, slip_alpha=1 / 4,
     lock_on=0.5, lock_off=0.25, pll_integ_limit=2.0 * np.pi / 8,
@@ -200,7 +200,8 @@ class Demodulator:
         self.low_count = zeros(int)
         self.low_sum = zeros()
         self.blank_count = zeros(int)
-        self.blank_exempt = zeros(bool)
+        self.stretch_count = zeros(int)
+        self.stretch_sum = zeros()
         self.squelch = zeros(bool)
         self.rssi = np.full(count, -128.0)
         self.track = zeros(bool)
@@ -309,24 +310,34 @@ class Demodulator:
         gain = np.minimum(p["agc_target"] / np.sqrt(np.maximum(level, 1e-30) / 2.0), p["gain_max"])
         self.gain = gain
 
-        # impulse blanking; the beat after a hold is never an impulse
+        # impulse blanking; in acquisition mode a beat over the threshold
+        # after AGC_STEP_RUN blanked beats in a row is a step
         holding = self.blank_count > 0
         threshold = p["blank_factor"] * np.maximum(level, p["blank_floor"])
-        impulse = (power > threshold) & ~self.blank_exempt & ~holding
-        blank = impulse | holding
-        self.blank_count = np.where(impulse, p["blank_hold"], np.maximum(self.blank_count - 1, 0))
-        self.blank_exempt = holding & (self.blank_count == 0)
+        high = power > threshold
+        blank = high | holding
+        counting = blank & ~self.track
+        run = p["agc_step_run"]
+        full = self.stretch_count >= run
+        step = high & counting & full
+        self.stretch_sum = np.where(counting, self.stretch_sum + np.where(full, 0.0, power), 0.0)
+        self.stretch_count = np.where(counting, np.minimum(self.stretch_count + 1, run), 0)
+        self.blank_count = np.where(step, 0, np.where(high, p["blank_hold"],
+                                                      np.maximum(self.blank_count - 1, 0)))
 
-        # power estimate: attack, reload after a run of low beats, decay
+        # power estimate: step, attack, reload after a run of low beats, decay
         update = ~blank & ~self.track
         low = update & (16 * power < level)
-        self.low_count = np.where(low, self.low_count + 1, np.where(update, 0, self.low_count))
-        self.low_sum = np.where(low, self.low_sum + power, np.where(update, 0.0, self.low_sum))
+        self.low_count = np.where(low, self.low_count + 1, 0)
+        self.low_sum = np.where(low, self.low_sum + power, 0.0)
         reload = low & (self.low_count >= p["agc_drop_run"])
         new = np.where(power > level, level + p["agc_fast"] * (power - level),
                        np.where(reload, self.low_sum / np.maximum(self.low_count, 1),
                                 level - p["agc_slow"] * (level - power)))
-        self.power = np.where(update, new, level)
+        new = np.where(step, self.stretch_sum / run, new)
+        self.power = np.where(update | step, new, level)
+        self.stretch_count[step] = 0
+        self.stretch_sum[step] = 0.0
         restart = reload | self.track
         self.low_count[restart] = 0
         self.low_sum[restart] = 0.0
