@@ -44,6 +44,7 @@ module mtk_agc #(
   localparam SLOW_SHIFT = 8;
   localparam DROP_SHIFT = 4;
   localparam RUN_W = 3;
+  localparam RUN_SHIFT = 3;
   localparam SUM_W = 23;
   localparam [POWER_W-1:0] POWER_FLOOR = 32'd1024;
 
@@ -57,8 +58,8 @@ module mtk_agc #(
   localparam ROW_SUM_LSB = ROW_POWER_LSB + POWER_W;
   localparam ROW_RUN_LSB = ROW_SUM_LSB + SUM_W;
   localparam ROW_HOLD_LSB = ROW_RUN_LSB + RUN_W;
-  localparam ROW_GUARD = ROW_HOLD_LSB + HOLD_W;
-  localparam ROW_W = ROW_GUARD + 1;
+  localparam ROW_STRETCH = ROW_HOLD_LSB + HOLD_W;
+  localparam ROW_W = ROW_STRETCH + 1;
 
   // ==========================================================================
   // Slot pipeline, one-hot by cycle after s_valid
@@ -127,27 +128,28 @@ module mtk_agc #(
       .wr_data(row_next)
   );
 
-  // Row fields, reset values on a clear
+  // Row fields, reset values on a clear. While STRETCH is set, RUN and SUM
+  // count the blanked stretch instead of the low beats.
   reg [POWER_W-1:0] power_reg;
   reg [  SUM_W-1:0] sum_reg;
   reg [  RUN_W-1:0] run_reg;
   reg [ HOLD_W-1:0] hold_reg;
-  reg               guard_reg;
+  reg               stretch_reg;
 
   always @(posedge clk) begin
     if (pipe_reg[1]) begin
       if (clear) begin
-        power_reg <= {POWER_W{1'b0}};
-        sum_reg   <= {SUM_W{1'b0}};
-        run_reg   <= {RUN_W{1'b0}};
-        hold_reg  <= {HOLD_W{1'b0}};
-        guard_reg <= 1'b0;
+        power_reg   <= {POWER_W{1'b0}};
+        sum_reg     <= {SUM_W{1'b0}};
+        run_reg     <= {RUN_W{1'b0}};
+        hold_reg    <= {HOLD_W{1'b0}};
+        stretch_reg <= 1'b0;
       end else begin
-        power_reg <= rd_data[ROW_POWER_LSB+:POWER_W];
-        sum_reg   <= rd_data[ROW_SUM_LSB+:SUM_W];
-        run_reg   <= rd_data[ROW_RUN_LSB+:RUN_W];
-        hold_reg  <= rd_data[ROW_HOLD_LSB+:HOLD_W];
-        guard_reg <= rd_data[ROW_GUARD];
+        power_reg   <= rd_data[ROW_POWER_LSB+:POWER_W];
+        sum_reg     <= rd_data[ROW_SUM_LSB+:SUM_W];
+        run_reg     <= rd_data[ROW_RUN_LSB+:RUN_W];
+        hold_reg    <= rd_data[ROW_HOLD_LSB+:HOLD_W];
+        stretch_reg <= rd_data[ROW_STRETCH];
       end
     end
   end
@@ -257,88 +259,108 @@ module mtk_agc #(
   wire [POWER_W+BLANK_SHIFT-1:0] inst_over = {
     {POWER_W - SQUARE_W{1'b0}}, inst_power_reg, {BLANK_SHIFT{1'b0}}
   };
-  wire impulse = inst_over > {{BLANK_SHIFT{1'b0}}, power_ref};
+  wire over = inst_over > {{BLANK_SHIFT{1'b0}}, power_ref};
   wire [POWER_W-1:0] inst_fixed = {inst_power_reg, {POWER_FRAC{1'b0}}};
   wire [POWER_W+DROP_SHIFT-1:0] inst_drop = {inst_fixed, {DROP_SHIFT{1'b0}}};
   wire low = inst_drop < {{DROP_SHIFT{1'b0}}, power_reg};
   wire attack = inst_fixed > power_reg;
   wire [POWER_W-1:0] rise = (inst_fixed - power_reg) >> FAST_SHIFT;
   wire [POWER_W-1:0] fall = (power_reg - inst_fixed) >> SLOW_SHIFT;
-  wire [SUM_W:0] run_total = {1'b0, sum_reg} + {{SUM_W - SQUARE_W + 1{1'b0}}, inst_power_reg};
 
-  reg blank;
+  // Stretch of blanked beats
+  wire holding = (hold_reg != {HOLD_W{1'b0}});
+  wire blank = over || holding;
+  wire stretch_full = stretch_reg && (run_reg == {RUN_W{1'b1}});
+  wire stretch_load = over && !freeze && stretch_full;
+
   reg [HOLD_W-1:0] hold_next;
-  reg guard_next;
 
   always @(*) begin
-    if (hold_reg != {HOLD_W{1'b0}}) begin
-      blank      = 1'b1;
-      hold_next  = hold_reg - 1'b1;
-      guard_next = guard_reg;
-    end else if (impulse && !guard_reg) begin
-      blank      = 1'b1;
-      hold_next  = BLANK_HOLD[HOLD_W-1:0];
-      guard_next = 1'b1;
+    if (stretch_load) begin
+      hold_next = {HOLD_W{1'b0}};
+    end else if (over) begin
+      hold_next = BLANK_HOLD[HOLD_W-1:0];
+    end else if (holding) begin
+      hold_next = hold_reg - 1'b1;
     end else begin
-      blank      = 1'b0;
-      hold_next  = {HOLD_W{1'b0}};
-      guard_next = 1'b0;
+      hold_next = {HOLD_W{1'b0}};
     end
   end
 
   // Comparisons and differences are registered at pipe_reg[4], the stepped
-  // power at pipe_reg[5], and the update is chosen in the cycle after, in
-  // which the bank write takes it. The 32-bit sum and the select together
-  // do not fit one cycle ahead of the write buffer.
+  // power and the run sum at pipe_reg[5], and the update is chosen in the
+  // cycle after, in which the bank write takes it. The 32-bit sum and the
+  // select together do not fit one cycle ahead of the write buffer.
   reg               blank_reg;
+  reg               load_reg;
   reg [ HOLD_W-1:0] hold_next_reg;
-  reg               guard_next_reg;
+  reg               stretch_next_reg;
   reg               attack_reg;
   reg               low_reg;
-  reg [    SUM_W:0] run_total_reg;
   reg [POWER_W-1:0] step_reg;
   reg               step_carry_reg;
 
   always @(posedge clk) begin
     if (pipe_reg[4]) begin
-      blank_reg      <= blank;
-      hold_next_reg  <= hold_next;
-      guard_next_reg <= guard_next;
-      attack_reg     <= attack;
-      low_reg        <= low;
-      run_total_reg  <= run_total;
-      step_reg       <= attack ? rise : ~fall;
-      step_carry_reg <= !attack;
+      blank_reg        <= blank;
+      load_reg         <= stretch_load;
+      hold_next_reg    <= hold_next;
+      stretch_next_reg <= blank && !freeze && !stretch_load;
+      attack_reg       <= attack;
+      low_reg          <= low;
+      step_reg         <= attack ? rise : ~fall;
+      step_carry_reg   <= !attack;
     end
   end
 
-  wire run_full = (run_reg == {RUN_W{1'b1}});
-  wire [POWER_W-1:0] run_mean = {
-    {POWER_W - SUM_W - POWER_FRAC + RUN_W - 1{1'b0}}, run_total_reg, {POWER_FRAC - RUN_W{1'b0}}
-  };
+  // RUN and SUM go on when the beat is of the same kind as the run they
+  // hold, a blanked beat in a stretch or an unblanked one in a low run.
+  // A stretch keeps its beats less one in RUN, and sums x / 8 so that its
+  // first eight beats fit SUM.
+  wire continued = (stretch_reg == blank_reg);
+  wire [SUM_W-1:0] sum_base = continued ? sum_reg : {SUM_W{1'b0}};
+  wire [RUN_W-1:0] run_base = continued ? run_reg : {RUN_W{1'b0}};
+  wire [SQUARE_W-1:0] run_addend = blank_reg ? inst_power_reg >> RUN_SHIFT : inst_power_reg;
 
-  // Rise or fall, the fall as its two's complement
+  // Rise or fall, the fall as its two's complement, and the run sum
   reg [POWER_W-1:0] power_stepped_reg;
+  reg [SUM_W:0] run_total_reg;
 
   always @(posedge clk) begin
     if (pipe_reg[5]) begin
       power_stepped_reg <= power_reg + step_reg + {{(POWER_W - 1) {1'b0}}, step_carry_reg};
+      run_total_reg     <= {1'b0, sum_base} + {{SUM_W - SQUARE_W + 1{1'b0}}, run_addend};
     end
   end
 
+  wire run_full = continued && (run_reg == {RUN_W{1'b1}});
+  wire [POWER_W-1:0] run_mean = {
+    {POWER_W - SUM_W - POWER_FRAC + RUN_W - 1{1'b0}}, run_total_reg, {POWER_FRAC - RUN_W{1'b0}}
+  };
+  wire [POWER_W-1:0] stretch_mean = {
+    {POWER_W - SUM_W - POWER_FRAC{1'b0}}, sum_reg, {POWER_FRAC{1'b0}}
+  };
+
   reg [POWER_W-1:0] power_next;
-  reg [  SUM_W-1:0] sum_next;
-  reg [  RUN_W-1:0] run_next;
+  reg [SUM_W-1:0] sum_next;
+  reg [RUN_W-1:0] run_next;
 
   always @(*) begin
     power_next = power_reg;
     sum_next   = {SUM_W{1'b0}};
     run_next   = {RUN_W{1'b0}};
-    if (blank_reg) begin
-      sum_next = sum_reg;
-      run_next = run_reg;
-    end else if (!freeze) begin
-      if (attack_reg) begin
+    if (!freeze) begin
+      if (blank_reg) begin
+        if (load_reg) begin
+          power_next = stretch_mean;
+        end else if (run_full) begin
+          sum_next = sum_reg;
+          run_next = run_reg;
+        end else begin
+          sum_next = run_total_reg[SUM_W-1:0];
+          run_next = stretch_reg ? run_reg + 1'b1 : {RUN_W{1'b0}};
+        end
+      end else if (attack_reg) begin
         power_next = power_stepped_reg;
       end else if (low_reg && run_full) begin
         power_next = run_mean;
@@ -346,7 +368,7 @@ module mtk_agc #(
         power_next = power_stepped_reg;
         if (low_reg) begin
           sum_next = run_total_reg[SUM_W-1:0];
-          run_next = run_reg + 1'b1;
+          run_next = run_base + 1'b1;
         end
       end
     end
@@ -358,7 +380,7 @@ module mtk_agc #(
     row_next[ROW_SUM_LSB+:SUM_W]     = sum_next;
     row_next[ROW_RUN_LSB+:RUN_W]     = run_next;
     row_next[ROW_HOLD_LSB+:HOLD_W]   = hold_next_reg;
-    row_next[ROW_GUARD]              = guard_next_reg;
+    row_next[ROW_STRETCH]            = stretch_next_reg;
   end
 
   // ==========================================================================

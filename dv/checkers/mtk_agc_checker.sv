@@ -19,7 +19,11 @@ module mtk_agc_checker #(
     input wire [ `MTK_AGC_W-1:0] m_q,
     input wire                   blank,
     input wire                   bank_rd_en,
-    input wire                   bank_wr_en
+    input wire                   bank_wr_en,
+    input wire                   freeze,
+    input wire                   sum_kept,
+    input wire                   sum_carry,
+    input wire                   row_frozen
 );
 
   localparam LATENCY = 8;
@@ -99,6 +103,16 @@ module mtk_agc_checker #(
   assert property (bank_wr_en |-> $past(bank_rd_en, WRITE_DELAY))
   else $error("mtk_agc: write without a read at %0t", $time);
 
+  // Low-beat and stretch sums fit the row
+  a_sum_fits :
+  assert property (bank_wr_en && sum_kept |-> !sum_carry)
+  else $error("mtk_agc: run sum overflows the row at %0t", $time);
+
+  // Tracking mode: P kept, runs and stretch cleared
+  a_frozen_row :
+  assert property (bank_wr_en && freeze |-> row_frozen)
+  else $error("mtk_agc: row changed in tracking mode at %0t", $time);
+
 endmodule
 
 bind mtk_agc mtk_agc_checker #(
@@ -117,5 +131,9 @@ bind mtk_agc mtk_agc_checker #(
     .m_q       (m_q),
     .blank     (blank_reg),
     .bank_rd_en(s_valid),
-    .bank_wr_en(pipe_reg[6])
+    .bank_wr_en(pipe_reg[6]),
+    .freeze    (freeze),
+    .sum_kept  (!freeze && !load_reg && !run_full && (blank_reg || (low_reg && !attack_reg))),
+    .sum_carry (run_total_reg[SUM_W]),
+    .row_frozen((power_next == power_reg) && (sum_next == 0) && (run_next == 0) && !stretch_next_reg)
 );

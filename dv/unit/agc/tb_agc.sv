@@ -17,6 +17,7 @@ module tb_agc #(
   localparam real PI = 3.141592653589793;
   localparam SETTLE_SYMBOLS = 8;
   localparam BLANK_HOLD = 2;
+  localparam STEP_RUN = 8;
 
   // ==========================================================================
   // Clock and device
@@ -178,8 +179,8 @@ module tb_agc #(
     if (blank_left[ch] > 0) begin
       if (last.i != 0 || last.q != 0) begin
         fail(ch, $sformatf(
-             "beat %0d after an impulse not blanked: %0d %0d",
-             BLANK_HOLD + 1 - blank_left[ch],
+             "impulse or hold not blanked, %0d beats before its end: %0d %0d",
+             blank_left[ch] - 1,
              last.i,
              last.q
              ));
@@ -275,9 +276,9 @@ module tb_agc #(
   endtask
 
   // ==========================================================================
-  // Scenario: impulses blanked and kept out of the power estimate
+  // Scenario: impulses blanked whole and kept out of the power estimate
   // ==========================================================================
-  task automatic run_impulse(int channels);
+  task automatic run_impulse(int channels, int max_width, bit tracking);
     int i;
     int q;
     int width;
@@ -293,6 +294,11 @@ module tb_agc #(
       set_level(ch, -40.0 + 18.0 * $itor($urandom_range(100)) / 100.0);
     end
     repeat (400) for (int ch = 0; ch < channels; ch++) tone_beat(ch, 1'b0, 1'b0);
+    if (tracking) begin
+      for (int ch = 0; ch < channels; ch++) begin
+        while (!source.track[ch]) tone_beat(ch, 1'b1, 1'b0);
+      end
+    end
     for (int hit = 0; hit < 40; hit++) begin
       int ch;
       ch = $urandom_range(channels - 1);
@@ -300,8 +306,8 @@ module tb_agc #(
       gain_before = magnitude(last.i, last.q) / magnitude(last_i, last_q);
       code_before = last.side[`MTK_SIDE_RSSI];
 
-      // Impulse of one to three beats, full scale or just under
-      width = $urandom_range(3, 1);
+      // Impulse of full scale or just under
+      width = $urandom_range(max_width, 1);
       for (int k = 0; k < width; k++) begin
         tag = source.next_beat(ch, 1'b0, 1'b0);
         if ($urandom_range(1) == 1) begin
@@ -316,13 +322,13 @@ module tb_agc #(
           q = -1900;
         end
         tone(ch, skipped_i, skipped_q);
-        if (k == 0) blank_left[ch] = BLANK_HOLD + 1;
+        if (k == 0) blank_left[ch] = width + BLANK_HOLD;
         send(ch, tag, i, q);
         if (k == 0 && (last.i != 0 || last.q != 0)) begin
           fail(ch, $sformatf("impulse %0d %0d not blanked: %0d %0d", i, q, last.i, last.q));
         end
       end
-      for (int k = width; k <= BLANK_HOLD; k++) tone_beat(ch, 1'b0, 1'b0);
+      repeat (BLANK_HOLD) tone_beat(ch, 1'b0, 1'b0);
 
       // The beat after the hold is kept, at the gain of before
       tone_beat(ch, 1'b0, 1'b0);
@@ -412,6 +418,66 @@ module tb_agc #(
   endtask
 
   // ==========================================================================
+  // Scenario: a step far above P blanked for a full stretch, then taken
+  // ==========================================================================
+  function automatic void expect_zero(int ch, string what);
+    if (last.i != 0 || last.q != 0) begin
+      fail(ch, $sformatf("%s not blanked: %0d %0d", what, last.i, last.q));
+    end
+  endfunction
+
+  task automatic run_step(int channels, bit tracking);
+    real rise_db;
+    int  blanked;
+    for (int ch = 0; ch < channels; ch++) begin
+      source.rate[ch] = $urandom_range(2);
+      set_level(ch, -55.0 + 5.0 * $itor($urandom_range(100)) / 100.0);
+    end
+    repeat (600) for (int ch = 0; ch < channels; ch++) tone_beat(ch, 1'b0, 1'b0);
+
+    for (int round = 0; round < 6; round++) begin
+      for (int ch = 0; ch < channels; ch++) begin
+        rise_db = 25.0 + 10.0 * $itor($urandom_range(100)) / 100.0;
+        blanked = STEP_RUN + 1;
+
+        // In tracking the step is blanked until the reacquire, whose beat
+        // opens the stretch
+        if (tracking) begin
+          while (!source.track[ch]) tone_beat(ch, 1'b1, 1'b0);
+          set_level(ch, level_db[ch] + rise_db);
+          repeat ($urandom_range(200, 20)) begin
+            tone_beat(ch, 1'b0, 1'b0);
+            expect_zero(ch, "step in tracking");
+          end
+          while (source.track[ch]) begin
+            tone_beat(ch, 1'b0, 1'b1);
+            expect_zero(ch, "step in tracking");
+          end
+          blanked--;
+        end else begin
+          set_level(ch, level_db[ch] + rise_db);
+        end
+
+        repeat (blanked) begin
+          tone_beat(ch, 1'b0, 1'b0);
+          expect_zero(ch, "step");
+        end
+        tone_beat(ch, 1'b0, 1'b0);
+        if (last.i == 0 && last.q == 0) begin
+          fail(ch, $sformatf("step of %.1f dB still blanked after the stretch", rise_db));
+        end else if (gain_error_db(ch) > 1.0 || gain_error_db(ch) < -1.0) begin
+          fail(ch, $sformatf("gain %.2f dB off after a step of %.1f dB", gain_error_db(ch),
+                             rise_db));
+        end
+
+        // Back down through the low-beat reload
+        set_level(ch, level_db[ch] - rise_db);
+        repeat (300) tone_beat(ch, 1'b0, 1'b0);
+      end
+    end
+  endtask
+
+  // ==========================================================================
   // Scenario: every beat against an exact model of power, blanking and gain
   // ==========================================================================
   typedef enum {
@@ -426,7 +492,7 @@ module tb_agc #(
   longint   model_sum[NUM_CHANNELS];
   int       model_run[NUM_CHANNELS];
   int       model_hold[NUM_CHANNELS];
-  bit       model_guard[NUM_CHANNELS];
+  bit       model_stretch[NUM_CHANNELS];
   segment_e segment[NUM_CHANNELS];
   int       segment_left[NUM_CHANNELS];
   int       noise_amplitude[NUM_CHANNELS];
@@ -434,6 +500,8 @@ module tb_agc #(
   int       model_checks = 0;
   int       zero_power_beats = 0;
   int       clear_small_beats = 0;
+  int       step_loads = 0;
+  int       frozen_blanks = 0;
 
   function automatic void model_tables();
     real centre;
@@ -484,43 +552,48 @@ module tb_agc #(
   endfunction
 
   // One beat through the model: checks the last result, then updates
-  function automatic void model_check(int ch, bit clear, int i, int q);
+  function automatic void model_check(int ch, bit [`MTK_TAG_W-1:0] tag, int i, int q);
     longint x;
     longint x_fixed;
     longint power_ref;
+    longint sum_base;
+    int run_base;
+    bit clear;
+    bit freeze;
+    bit over;
     bit blank;
+    bit full;
+    bit load;
     int expect_i;
     int expect_q;
     int expect_code;
+    clear  = tag[`MTK_TAG_CLR];
+    freeze = tag[`MTK_TAG_TRACK] && !tag[`MTK_TAG_REACQ] && !clear;
     if (clear) begin
-      model_power[ch] = 0;
-      model_sum[ch]   = 0;
-      model_run[ch]   = 0;
-      model_hold[ch]  = 0;
-      model_guard[ch] = 1'b0;
+      model_power[ch]   = 0;
+      model_sum[ch]     = 0;
+      model_run[ch]     = 0;
+      model_hold[ch]    = 0;
+      model_stretch[ch] = 1'b0;
     end
     x = longint'(i) * i + longint'(q) * q;
     x_fixed = x << 8;
     power_ref = (model_power[ch] < 1024) ? 1024 : model_power[ch];
 
-    // Blanking
-    if (model_hold[ch] != 0) begin
-      blank = 1'b1;
-      model_hold[ch]--;
-    end else if (16 * x > power_ref && !model_guard[ch]) begin
-      blank = 1'b1;
-      model_hold[ch] = BLANK_HOLD;
-      model_guard[ch] = 1'b1;
-    end else begin
-      blank = 1'b0;
-      model_guard[ch] = 1'b0;
-    end
+    // Blanking: a stretch runs on through the hold, and in acquisition a
+    // beat over the threshold after eight blanked beats is a step
+    over  = 16 * x > power_ref;
+    blank = over || model_hold[ch] != 0;
+    full  = model_stretch[ch] && model_run[ch] == STEP_RUN - 1;
+    load  = over && !freeze && full;
 
     // Output from P before the update
     expect_i = blank ? 0 : model_scale(model_power[ch], i);
     expect_q = blank ? 0 : model_scale(model_power[ch], q);
     expect_code = model_code(model_power[ch]);
     if (!blank && model_power[ch] == 0 && x != 0) zero_power_beats++;
+    if (load) step_loads++;
+    if (freeze && over) frozen_blanks++;
     model_checks++;
     if (last.i != expect_i || last.q != expect_q) begin
       fail(ch, $sformatf(
@@ -541,20 +614,45 @@ module tb_agc #(
            model_power[ch]));
     end
 
-    // Power update
-    if (!blank) begin
+    // Hold
+    if (load) model_hold[ch] = 0;
+    else if (over) model_hold[ch] = BLANK_HOLD;
+    else if (model_hold[ch] != 0) model_hold[ch]--;
+
+    // Power update; a stretch sums x / 8 over its first eight beats
+    sum_base = (model_stretch[ch] == blank) ? model_sum[ch] : 0;
+    run_base = (model_stretch[ch] == blank) ? model_run[ch] : 0;
+    if (freeze) begin
+      model_sum[ch] = 0;
+      model_run[ch] = 0;
+      model_stretch[ch] = 1'b0;
+    end else if (blank) begin
+      if (load) begin
+        model_power[ch] = model_sum[ch] << 8;
+        model_sum[ch] = 0;
+        model_run[ch] = 0;
+        model_stretch[ch] = 1'b0;
+      end else begin
+        if (!full) begin
+          model_sum[ch] = sum_base + (x >> 3);
+          model_run[ch] = model_stretch[ch] ? model_run[ch] + 1 : 0;
+        end
+        model_stretch[ch] = 1'b1;
+      end
+    end else begin
+      model_stretch[ch] = 1'b0;
       if (x_fixed > model_power[ch]) begin
         model_power[ch] += (x_fixed - model_power[ch]) >> 3;
         model_sum[ch] = 0;
         model_run[ch] = 0;
-      end else if (16 * x_fixed < model_power[ch] && model_run[ch] == 7) begin
-        model_power[ch] = (model_sum[ch] + x) << 5;
+      end else if (16 * x_fixed < model_power[ch] && run_base == 7) begin
+        model_power[ch] = (sum_base + x) << 5;
         model_sum[ch] = 0;
         model_run[ch] = 0;
       end else if (16 * x_fixed < model_power[ch]) begin
         model_power[ch] -= (model_power[ch] - x_fixed) >> 8;
-        model_sum[ch] += x;
-        model_run[ch]++;
+        model_sum[ch] = sum_base + x;
+        model_run[ch] = run_base + 1;
       end else begin
         model_power[ch] -= (model_power[ch] - x_fixed) >> 8;
         model_sum[ch] = 0;
@@ -566,6 +664,8 @@ module tb_agc #(
   task automatic model_beat(int ch);
     bit [`MTK_TAG_W-1:0] tag;
     bit clear;
+    bit track_next;
+    bit reacq_next;
     int i;
     int q;
     if (segment_left[ch] == 0) begin
@@ -574,14 +674,17 @@ module tb_agc #(
         SEG_ZERO:    segment_left[ch] = $urandom_range(40, 1);
         SEG_SMALL:   segment_left[ch] = $urandom_range(12, 1);
         SEG_TONE:    segment_left[ch] = $urandom_range(300, 10);
-        SEG_IMPULSE: segment_left[ch] = $urandom_range(3, 1);
+        SEG_IMPULSE: segment_left[ch] = $urandom_range(12, 1);
         default:     segment_left[ch] = $urandom_range(100, 10);
       endcase
       set_level(ch, -60.0 + 57.0 * $itor($urandom_range(1000)) / 1000.0);
       noise_amplitude[ch] = 1 << $urandom_range(11);
     end
     clear = !source.started[ch] || ($urandom_range(99) < 3);
-    tag = clear ? source.clear_beat(ch, $urandom_range(2)) : source.next_beat(ch, 1'b0, 1'b0);
+    track_next = $urandom_range(99) < 2;
+    reacq_next = !track_next && ($urandom_range(99) < 2);
+    tag = clear ? source.clear_beat(ch, $urandom_range(2)) :
+        source.next_beat(ch, track_next, reacq_next);
     case (segment[ch])
       SEG_ZERO: begin
         i = 0;
@@ -606,7 +709,7 @@ module tb_agc #(
     segment_left[ch]--;
     if (clear && i * i + q * q <= 64 && (i != 0 || q != 0)) clear_small_beats++;
     send(ch, tag, i, q);
-    model_check(ch, tag[`MTK_TAG_CLR], i, q);
+    model_check(ch, tag, i, q);
   endtask
 
   task automatic run_model(int channels, int beats);
@@ -620,8 +723,13 @@ module tb_agc #(
     end
     $display("%0d beats against the model, %0d unblanked at P = 0, %0d small beats on a clear",
              model_checks, zero_power_beats, clear_small_beats);
+    $display("%0d steps taken, %0d beats over the threshold in tracking", step_loads,
+             frozen_blanks);
     if (zero_power_beats == 0 || clear_small_beats == 0) begin
       fail(0, "no beat at P = 0 or no small beat on a clear");
+    end
+    if (step_loads == 0 || frozen_blanks == 0) begin
+      fail(0, "no step or no beat over the threshold in tracking");
     end
   endtask
 
@@ -633,12 +741,16 @@ module tb_agc #(
     int channels;
     int rate;
     int beats;
+    int max_width;
+    int tracking;
     if (!$value$plusargs("seed=%d", seed)) seed = $urandom;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "settle";
     if (!$value$plusargs("channels=%d", channels)) channels = 1;
     if (!$value$plusargs("rate=%d", rate)) rate = 0;
     if (!$value$plusargs("reset_pmil=%d", reset_pmil)) reset_pmil = 0;
     if (!$value$plusargs("beats=%d", beats)) beats = 2000;
+    if (!$value$plusargs("max_width=%d", max_width)) max_width = STEP_RUN;
+    if (!$value$plusargs("tracking=%d", tracking)) tracking = 0;
     void'($urandom(seed));
     $display("tb_agc: %0d channels in the bank, seed %0d", NUM_CHANNELS, seed);
     if (channels > NUM_CHANNELS) channels = NUM_CHANNELS;
@@ -662,7 +774,8 @@ module tb_agc #(
 
     case (scenario)
       "settle":  run_settle(channels, rate, 4);
-      "impulse": run_impulse(channels);
+      "impulse": run_impulse(channels, max_width, tracking);
+      "step":    run_step(channels, tracking);
       "track":   run_track(channels);
       "model":   run_model(channels, beats);
       default:   $fatal(1, "unknown scenario %s", scenario);
