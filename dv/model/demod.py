@@ -86,6 +86,8 @@ NORMALISED = dict(
 # event_delay: beats from a REACQ's symbol to the sample that carries it
 # timeout_reacq: a search timeout raises REACQ "always", or only after
 # "settle" (a search that saw SETTLE)
+# settled_timeout: a search that saw SETTLE ends R + 4 symbols after SETTLE
+# without a dotting run, or 18 symbols after its last dotting symbol
 # slip_detector: "phase" (loop phase against the integrator's prediction),
 # "turn" (the averaged squared symbol turns past a half cycle) or "both"
 # frame_aborts: a slip or a lost lock aborts the frame (False lets every
@@ -95,14 +97,14 @@ OPTIONS = dict(
     timing_preset=True, pll_normalised=True, sync_on_lock=False, fll_wide_rates=(),
     search_from_estimate=True, fll_acq="track", sliding=None, normalised=None,
     fll_scale=1.0, band_limit=True, event_delay=EVENT_DELAY, timeout_reacq="settle",
-    slip_detector="both", frame_aborts=True,
+    slip_detector="both", frame_aborts=True, settled_timeout=True,
 )
 
 # the acquisition before the estimator redesign
 PREVIOUS = dict(
     estimator="window", inband_squelch=False, timing_preset=False, pll_normalised=False,
     sync_on_lock=True, fll_wide_rates=(1, 2), search_from_estimate=False, fll_acq="acq",
-    band_limit=False, timeout_reacq="always",
+    band_limit=False, timeout_reacq="always", settled_timeout=False,
 )
 
 
@@ -737,6 +739,13 @@ C1_SCALE = {1: 1.0, 2: 21 / 16, 4: 23 / 16}
 # Frame synchronizer, one channel
 # ----------------------------------------------------------------------------
 
+# A search that saw SETTLE waits SETTLED_MARGIN symbols beyond the dotting
+# run length R for the run to begin, and SYNC_SLACK symbols after the last
+# dotting symbol, the latest end of a sync word behind it (section 8.1).
+SETTLED_MARGIN = 4
+SYNC_SLACK = 18
+
+
 class FrameSync:
     def __init__(self, params, options):
         self.p = params
@@ -769,11 +778,14 @@ class FrameSync:
             self.settled = False
         if self.state == "search" and settle:
             self.settled = True
+            self.dotted = False
         if self.state != "search":
             return "timeout" if slip else None
         self.searched += 1
         if (dotting and self.o["search_from_dots"]) or restart:
             self.searched = 1
+        if dotting:
+            self.dotted = True
 
         errors = min(p["sync_err"], 3)
         window = self.history & 0xFFFF
@@ -794,7 +806,11 @@ class FrameSync:
             self.bad = 0
             self.timestamp = beat
             return "start"
-        if slip or self.searched >= p["search_timeout"]:
+        limit = p["search_timeout"]
+        if self.settled and self.o["settled_timeout"]:
+            run = max(p["dot_run"], 4)
+            limit = 1 + (SYNC_SLACK if self.dotted else run + SETTLED_MARGIN)
+        if slip or self.searched >= limit:
             self.state = "idle"
             self.clear_history()
             if slip or self.settled or self.o["timeout_reacq"] == "always":
