@@ -1326,23 +1326,48 @@ LENGTH    Length byte above 64
 A channel is idle, searching or in a frame. An idle channel starts to search
 at a symbol with the side SQ open, D(n) set or the side SETTLE set. A search
 ends at sync found, or at a search timeout, when the channel returns to
-idle. The search timer counts the symbols of the search from 1, and every
-symbol with D(n) or SETTLE set restarts it at 1. The search timeout is the
-symbol at which the count reaches 128, so it comes 127 symbols after the
-last symbol with D(n) or SETTLE set and never inside a preamble that has
-already formed a dotting run or brought a carrier estimate. Without the
-restart, a search that noise opened ahead of the burst could time out just
-after the estimate, and its REACQ would clear the frequency word halfway
-through the preamble.
+idle. A search in which a symbol had SETTLE set is settled. The row keeps
+this as one bit, set with SETTLE and cleared when a search starts without
+it. The search timeout is the symbol listed below, counted from the last
+symbol that restarted the search timer. Every symbol with D(n) or SETTLE set
+restarts it, and so does the first symbol of a search.
 
-A search timeout raises REACQ only when a symbol of the search had SETTLE
-set, that is when SETTLE started the search or restarted its timer. The row
-keeps this as one bit, set with SETTLE and cleared when a search starts
-without it. Any other search ends quietly, because the estimator is then
-still in WAIT, the frequency word is zero and the timing loop runs at its
-nominal step, so a REACQ would restore nothing. It would only take 8 beats
-to arrive and could meet an estimate that lands in the meantime, which it
-would discard (section 4.4.2). A frame ends at END or ABORT. ``STATUS.BUSY`` is the state after the symbol,
+=============  ====================  =========================
+Search         Last restart          Timeout
+=============  ====================  =========================
+Not settled    Start, D(n)           127 symbols later
+Settled        SETTLE                R + 4 symbols later
+Settled        D(n)                  18 symbols later
+=============  ====================  =========================
+
+The restarts keep the timeout out of a preamble that has formed a dotting
+run or brought a carrier estimate. Without the restart by SETTLE, a search
+that noise opened ahead of the burst could time out just after the
+estimate, and its REACQ would clear the frequency word halfway through the
+preamble.
+
+A settled search follows a carrier estimate, which the estimator keeps in
+IDLE until a clear or a REACQ (section 4.4.2). On a preamble, D(n) is set
+from the R-th symbol after SETTLE (the (R - 1)-th when the first symbol
+after SETTLE alternates with the last settling one), and a sync word ends at
+most 18 symbols after the last symbol with D(n) set (section 8.1), so
+neither bound ends a search that could still find a frame. The margin of
+4 symbols covers a decision error among the first symbols after the PLL
+restarts. An estimate taken on anything else, such as a burst under the
+squelch, a burst whose sync word is not found, the payload of a frame
+aborted at its length byte, or noise, is thus followed by a REACQ within
+R + 4 symbols after SETTLE, or 18 symbols after the dotting run that the
+burst brought. The estimator then restarts in WAIT, in time for the
+preamble of a burst that follows. The row holds both bounds in its search
+timer, which SETTLE sets to 15 - R and a symbol with D(n) to 1, so that a
+settled search times out when the timer reaches 18.
+
+A search timeout raises REACQ only when the search is settled. Any other
+search ends quietly, because the estimator is then still in WAIT, the
+frequency word is zero and the timing loop runs at its nominal step, so a
+REACQ would restore nothing. It would only take 8 beats to arrive and could
+meet an estimate that lands in the meantime, which it would discard
+(section 4.4.2). A frame ends at END or ABORT. ``STATUS.BUSY`` is the state after the symbol,
 and is high unless the channel is idle. As in the PLL, a symbol whose tag GEN
 differs from the GEN stored with the row is processed from the reset state.
 
@@ -1354,8 +1379,8 @@ Event      Condition
 =========  ====================================================================
 CONFIG     Tag CFGPEND set and the channel idle after the symbol. It is sent
            at every such symbol until the change takes effect.
-REACQ      END, an abort other than CLEAR, a search timeout after SETTLE, or
-           ``s_slip`` high in any state
+REACQ      END, an abort other than CLEAR, the timeout of a settled search,
+           or ``s_slip`` high in any state
 TRACK      Sync found
 =========  ====================================================================
 

@@ -628,11 +628,17 @@ given in 1 dB units and saturates at -128 and 127. The squelch opens at a
 -SQ_LEVEL - 3 or less. ``STATUS.RSSI`` and ``STATUS.SQ_OPEN`` show both at
 the last symbol, and the header RSSI is the RSSI at sync found.
 
-A channel is busy from the first symbol at which its squelch is open or a
-run of alternating decisions is seen, until its frame ends, is aborted, or no
-sync word has been found within 128 symbols of the burst start (the search
-timeout). Every alternating decision restarts the search timeout, so it
-cannot expire inside a preamble.
+A channel is busy from the first symbol at which its squelch is open, a run
+of alternating decisions is seen or a carrier estimate is taken, until its
+frame ends or is aborted, or its search times out. Without a carrier
+estimate, the search times out when no sync word has been found within 128
+symbols of its start or of the last run of alternating decisions, so it
+cannot expire inside a preamble. After a carrier estimate, it times out
+DOT_RUN + 4 symbols after the estimate has settled (DOT_RUN taken as 4 below
+4) when no run of DOT_RUN alternating decisions has followed, and 18 symbols
+after the last such run when no sync word has followed. Such a timeout
+discards the estimate, so the next burst on the channel is acquired with an
+estimate of its own.
 
 A frame starts (sync found) at a symbol at which the sync word is found
 (``CFG.SYNC_ERR`` and ``CFG.DOT_RUN``), the squelch is open and no change of
