@@ -9,7 +9,8 @@ module mtk_frame_sync #(
     parameter HDR_SEL_LSB    = 59,
     parameter HDR_SEL_W      = `MTK_RATE_W,
     parameter SEARCH_TIMEOUT = 127,
-    parameter REACQ_IDLE     = 0
+    parameter REACQ_IDLE     = 0,
+    parameter SETTLED_BOUNDS = (REACQ_IDLE == 0) ? 1 : 0
 ) (
     input  wire                        clk,
     input  wire                        rst_n,
@@ -67,6 +68,7 @@ module mtk_frame_sync #(
   localparam [STATE_W-1:0] ST_CRC = 3'd4;
 
   localparam [TIMER_W-1:0] TIMEOUT = SEARCH_TIMEOUT[TIMER_W-1:0];
+  localparam [TIMER_W-1:0] SLACK_TIMEOUT = 7'd18;
   localparam [LOST_W-1:0] LOST_LIMIT = 5'd16;
   localparam [7:0] MAX_LENGTH = `MTK_MAX_LEN;
 
@@ -204,6 +206,7 @@ module mtk_frame_sync #(
   wire [HIST_W:0] hist_next;
   wire [3:0] run_next;
   wire [HIST_W:0] dots_next;
+  wire [3:0] run_needed;
   wire dotting;
   wire hit_normal;
   wire hit_inverted;
@@ -220,6 +223,7 @@ module mtk_frame_sync #(
       .hist_next   (hist_next),
       .run_next    (run_next),
       .dots_next   (dots_next),
+      .run_needed  (run_needed),
       .dotting     (dotting),
       .hit_normal  (hit_normal),
       .hit_inverted(hit_inverted)
@@ -230,6 +234,7 @@ module mtk_frame_sync #(
   reg  [        3:0] run_reg;
   reg  [ HIST_W-1:0] dots_reg;
   reg  [TIMER_W-1:0] timer_reg;
+  reg  [TIMER_W-1:0] settle_timer_reg;
   reg  [ LOST_W-1:0] lost_reg;
   reg  [COUNT_W-1:0] count_reg;
   reg  [  LEN_W-1:0] index_reg;
@@ -246,6 +251,11 @@ module mtk_frame_sync #(
   // Newest eight decisions, a byte when a field ends here
   wire [        7:0] byte_raw = hist_next[7:0];
 
+  // SETTLE loads the timer with 15 - R, so a search that saw SETTLE and
+  // times out at 18 does so R + 4 symbols after SETTLE without a dotting run
+  wire [TIMER_W-1:0] settle_timer = (SETTLED_BOUNDS != 0) ? {{(TIMER_W - 4) {1'b0}}, ~run_needed} :
+      {{(TIMER_W - 1) {1'b0}}, 1'b1};
+
   always @(posedge clk) begin
     if (stage_reg[1]) begin
       state_reg        <= row_reg[ROW_STATE_LSB+:STATE_W];
@@ -253,6 +263,7 @@ module mtk_frame_sync #(
       run_reg          <= run_next;
       dots_reg         <= dots_next[HIST_W-1:0];
       timer_reg        <= row_reg[ROW_TIMER_LSB+:TIMER_W];
+      settle_timer_reg <= settle_timer;
       lost_reg         <= row_reg[ROW_LOST_LSB+:LOST_W];
       count_reg        <= row_reg[ROW_COUNT_LSB+:COUNT_W];
       index_reg        <= row_reg[ROW_INDEX_LSB+:LEN_W];
@@ -297,8 +308,10 @@ module mtk_frame_sync #(
   wire frame_abort = slip_abort || lost_abort || length_abort;
   wire frame_end = (state_reg == ST_CRC) && crc_done && !frame_abort;
   wire payload_byte = (state_reg == ST_PAYLOAD) && byte_done && !frame_abort;
+  wire [TIMER_W-1:0] timeout_limit = (SETTLED_BOUNDS != 0 && settled_reg) ? SLACK_TIMEOUT :
+      TIMEOUT;
   wire search_timeout = (state_reg == ST_SEARCH) && !start && !search_restart &&
-      (timer_reg >= TIMEOUT);
+      (timer_reg >= timeout_limit);
 
   // Only a search that saw SETTLE reacquires at its timeout. Any other leaves
   // the estimator in WAIT, and its REACQ, 8 beats late, could discard an
@@ -326,7 +339,8 @@ module mtk_frame_sync #(
     clip_next   = clip_reg || side_reg[`MTK_SIDE_CLIP];
     case (state_reg)
       ST_IDLE, ST_SEARCH: begin
-        timer_next = (state_reg == ST_IDLE || search_restart) ? {{(TIMER_W - 1) {1'b0}}, 1'b1} :
+        timer_next = settle ? settle_timer_reg :
+            (state_reg == ST_IDLE || dotting_reg) ? {{(TIMER_W - 1) {1'b0}}, 1'b1} :
             timer_reg + 1'b1;
         if (start) begin
           state_next = ST_LENGTH;

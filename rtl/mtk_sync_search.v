@@ -15,6 +15,7 @@ module mtk_sync_search #(
     output wire [  HIST_W:0] hist_next,
     output wire [       3:0] run_next,
     output wire [  HIST_W:0] dots_next,
+    output wire [       3:0] run_needed,
     output wire              dotting,
     output wire              hit_normal,
     output wire              hit_inverted
@@ -29,7 +30,7 @@ module mtk_sync_search #(
   localparam [3:0] SYNC_ERR_MAX = 4'd3;
   localparam [SYNC_W-1:0] DOT_PATTERN = 16'h5555;
 
-  wire [3:0] run_needed = (dot_run < DOT_RUN_MIN) ? DOT_RUN_MIN : dot_run;
+  assign run_needed = (dot_run < DOT_RUN_MIN) ? DOT_RUN_MIN : dot_run;
   wire [3:0] errors_allowed = (sync_err > SYNC_ERR_MAX) ? SYNC_ERR_MAX : sync_err;
 
   // ==========================================================================

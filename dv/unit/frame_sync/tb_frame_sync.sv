@@ -9,7 +9,8 @@ module tb_frame_sync #(
     parameter HDR_SEL_LSB    = 59,
     parameter HDR_SEL_W      = `MTK_RATE_W,
     parameter SEARCH_TIMEOUT = 127,
-    parameter REACQ_IDLE     = 0
+    parameter REACQ_IDLE     = 0,
+    parameter SETTLED_BOUNDS = (REACQ_IDLE == 0) ? 1 : 0
 );
 
   localparam N = 4;
@@ -78,7 +79,8 @@ module tb_frame_sync #(
       .HDR_SEL_LSB   (HDR_SEL_LSB),
       .HDR_SEL_W     (HDR_SEL_W),
       .SEARCH_TIMEOUT(SEARCH_TIMEOUT),
-      .REACQ_IDLE    (REACQ_IDLE)
+      .REACQ_IDLE    (REACQ_IDLE),
+      .SETTLED_BOUNDS(SETTLED_BOUNDS)
   ) dut (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -474,6 +476,18 @@ module tb_frame_sync #(
     foreach (payload[k]) payload[k] = $urandom;
   endfunction
 
+  // Symbols from the last SETTLE symbol, and from the last dotting symbol, to
+  // the timeout of a search that saw SETTLE
+  function automatic int settle_wait(int dot_run);
+    int run;
+    run = (dot_run < 4) ? 4 : dot_run;
+    return SETTLED_BOUNDS ? run + 4 : SEARCH_TIMEOUT;
+  endfunction
+
+  function automatic int dots_wait();
+    return SETTLED_BOUNDS ? 18 : SEARCH_TIMEOUT;
+  endfunction
+
   // ==========================================================================
   // Directed scenarios
   // ==========================================================================
@@ -756,10 +770,12 @@ module tb_frame_sync #(
   task automatic test_settle();
     byte unsigned payload[];
     int sync_at;
+    int wait_symbols;
     for (int ch = 0; ch < N; ch++) set_config(ch, 8, 1);
     random_payload(payload, 2);
+    wait_symbols = settle_wait(8);
     // channel 0: squelch closed, five settling symbols start the search, which
-    // times out 127 symbols after the last of them
+    // times out with REACQ after the last of them
     add_idle(0, 3, 1'b0);
     for (int k = 0; k < 5; k++) begin
       sym_t s = idle_symbol(1'b0, 1'b0);
@@ -767,15 +783,16 @@ module tb_frame_sync #(
       s.busy   = 1;
       stream[0].push_back(s);
     end
-    for (int k = 0; k < 127; k++) begin
+    for (int k = 0; k < wait_symbols; k++) begin
       sym_t s = idle_symbol(k % 3 == 0, 1'b0);
-      s.busy = (k < 126) ? 1 : 0;
-      s.ev_code = (k < 126) ? NONE : `MTK_EV_REACQ;
+      s.busy = (k < wait_symbols - 1) ? 1 : 0;
+      s.ev_code = (k < wait_symbols - 1) ? NONE : `MTK_EV_REACQ;
       stream[0].push_back(s);
     end
     add_idle(0, 3, 1'b0);
     // channel 1: squelch open on noise, settling symbols 100 symbols into the
-    // search restart its timer, then a frame is found
+    // search restart its timer, then a frame is found. With the settled
+    // bounds the search ends with REACQ first and the squelch opens another.
     add_idle(1, 2, 1'b0);
     for (int k = 0; k < 100; k++) begin
       sym_t s = idle_symbol(k % 3 == 0, 1'b1);
@@ -790,7 +807,8 @@ module tb_frame_sync #(
     end
     for (int k = 0; k < 60; k++) begin
       sym_t s = idle_symbol(k % 3 == 0, 1'b1);
-      s.busy = 1;
+      s.busy = (k == wait_symbols - 1) ? 0 : 1;
+      s.ev_code = (k == wait_symbols - 1) ? `MTK_EV_REACQ : NONE;
       stream[1].push_back(s);
     end
     add_frame(1, payload, 1'b1, 1'b0, 2, 0, 0, sync_at);
@@ -814,19 +832,14 @@ module tb_frame_sync #(
     add_frame(2, payload, 1'b0, 1'b0, 2, 0, 0, sync_at);
     for (int k = sync_at + 3; k < sync_at + 8; k++) stream[2][k].settle = 1'b1;
     add_idle(2, 3, 1'b0);
-    // channel 3: squelch open, the timeout comes 127 symbols after the last
-    // settling symbol
+    // channel 3: squelch open, the timeout comes after the last settling
+    // symbol, not after the start of the search
     add_idle(3, 2, 1'b0);
-    for (int k = 0; k < 50; k++) begin
+    for (int k = 0; k <= 20 + wait_symbols; k++) begin
       sym_t s = idle_symbol(k % 3 == 0, 1'b1);
-      s.busy   = 1;
-      s.settle = (k == 20);
-      stream[3].push_back(s);
-    end
-    for (int k = 0; k < 98; k++) begin
-      sym_t s = idle_symbol(k % 3 == 0, 1'b1);
-      s.busy = (k < 97) ? 1 : 0;
-      s.ev_code = (k < 97) ? NONE : `MTK_EV_REACQ;
+      s.busy    = (k < 20 + wait_symbols) ? 1 : 0;
+      s.settle  = (k == 20);
+      s.ev_code = (k < 20 + wait_symbols) ? NONE : `MTK_EV_REACQ;
       stream[3].push_back(s);
     end
     add_idle(3, 3, 1'b0);
@@ -858,6 +871,61 @@ module tb_frame_sync #(
       add_frame(ch, payload, ch % 2 == 1, 1'b0, 3, 0, 0, sync_at);
       add_idle(ch, 3, 1'b0);
     end
+    run_streams();
+    clear_all();
+  endtask
+
+  // Settled search: REACQ R + 4 symbols after SETTLE without a dotting run,
+  // and 18 symbols after the last dotting symbol without a sync word
+  task automatic test_settled_bounds();
+    byte unsigned payload[];
+    int sync_at;
+    int dot_run[N] = '{2, 8, 8, 15};
+    int wait_symbols;
+    random_payload(payload, 3);
+    for (int ch = 0; ch < N; ch++) begin
+      set_config(ch, dot_run[ch], 1);
+      add_idle(ch, 2 + ch, 1'b0);
+      for (int k = 0; k < 3; k++) begin
+        sym_t s = idle_symbol(1'b0, 1'b0);
+        s.settle = 1'b1;
+        s.busy   = 1;
+        stream[ch].push_back(s);
+      end
+    end
+
+    // channels 0 and 3: no dotting run after SETTLE, R of 4 and 15
+    for (int ch = 0; ch < N; ch += 3) begin
+      wait_symbols = settle_wait(dot_run[ch]);
+      for (int k = 1; k <= wait_symbols; k++) begin
+        sym_t s = idle_symbol(k % 3 == 1, 1'b0);
+        s.busy    = (k < wait_symbols) ? 1 : 0;
+        s.ev_code = (k < wait_symbols) ? NONE : `MTK_EV_REACQ;
+        stream[ch].push_back(s);
+      end
+      add_idle(ch, 3, 1'b0);
+    end
+
+    // channel 1: the run reaches R at symbol R + 3, holds for 5 symbols and
+    // ends without a sync word
+    for (int k = 1; k <= 15; k++) begin
+      sym_t s = idle_symbol((k >= 5) && (k % 2 == 1), 1'b0);
+      s.busy = 1;
+      stream[1].push_back(s);
+    end
+    wait_symbols = dots_wait();
+    for (int k = 1; k <= wait_symbols; k++) begin
+      sym_t s = idle_symbol(k % 3 == 1, 1'b0);
+      s.busy    = (k < wait_symbols) ? 1 : 0;
+      s.ev_code = (k < wait_symbols) ? NONE : `MTK_EV_REACQ;
+      stream[1].push_back(s);
+    end
+    add_idle(1, 3, 1'b0);
+
+    // channel 2: the last two preamble bits wrong, so the sync word ends on
+    // the last symbol of the slack, where it is still found
+    add_frame(2, payload, 1'b0, 1'b0, 3, 0, 2, sync_at);
+    add_idle(2, 3, 1'b0);
     run_streams();
     clear_all();
   endtask
@@ -1007,10 +1075,12 @@ module tb_frame_sync #(
     test_good();
   endtask
 
-  // Search timeout at SEARCH_TIMEOUT symbols, opened by the squelch and by
-  // SETTLE, the second with REACQ
+  // Search timeout at SEARCH_TIMEOUT symbols when the squelch opened the
+  // search, and with REACQ at the settled bound when SETTLE did
   task automatic test_search_timeout();
+    int wait_symbols;
     for (int ch = 0; ch < N; ch++) set_config(ch, 8, 1);
+    wait_symbols = settle_wait(8);
     for (int ch = 0; ch < N; ch += 2) begin
       add_idle(ch, 2 + ch, 1'b0);
       for (int k = 0; k < SEARCH_TIMEOUT; k++) begin
@@ -1033,10 +1103,10 @@ module tb_frame_sync #(
         s.busy   = 1;
         stream[ch].push_back(s);
       end
-      for (int k = 0; k < SEARCH_TIMEOUT; k++) begin
+      for (int k = 0; k < wait_symbols; k++) begin
         sym_t s = idle_symbol(k % 3 == 0, 1'b0);
-        s.busy = (k < SEARCH_TIMEOUT - 1) ? 1 : 0;
-        s.ev_code = (k < SEARCH_TIMEOUT - 1) ? NONE : `MTK_EV_REACQ;
+        s.busy = (k < wait_symbols - 1) ? 1 : 0;
+        s.ev_code = (k < wait_symbols - 1) ? NONE : `MTK_EV_REACQ;
         stream[ch].push_back(s);
       end
       add_idle(ch, 3, 1'b0);
@@ -1242,6 +1312,7 @@ module tb_frame_sync #(
       "reset":       test_reset();
       "timeout_set": test_search_timeout();
       "reacq":       test_reacq_search();
+      "settled":     test_settled_bounds();
       "all": begin
         test_good();
         test_inverted();
@@ -1255,6 +1326,7 @@ module tb_frame_sync #(
         test_no_lock();
         test_settle();
         test_race();
+        test_settled_bounds();
       end
       default: begin
         $error("unknown mode %s", mode);
