@@ -1358,9 +1358,9 @@ squelch, a burst whose sync word is not found, the payload of a frame
 aborted at its length byte, or noise, is thus followed by a REACQ within
 R + 4 symbols after SETTLE, or 18 symbols after the dotting run that the
 burst brought. The estimator then restarts in WAIT, in time for the
-preamble of a burst that follows. The row holds both bounds in its search
-timer, which SETTLE sets to 15 - R and a symbol with D(n) to 1, so that a
-settled search times out when the timer reaches 18.
+preamble of a burst that follows (section 8.5). The row holds both bounds
+in its search timer, which SETTLE sets to 15 - R and a symbol with D(n) to
+1, so that a settled search times out when the timer reaches 18.
 
 A search timeout raises REACQ only when the search is settled. Any other
 search ends quietly, because the estimator is then still in WAIT, the
@@ -1434,6 +1434,74 @@ The false-start tests count the starts over 200,000 random decisions with
 the squelch held open, for the reset values (at most 5 allowed, 0.81
 expected) and for R = 4, E = 2 and R = 6, E = 3, where the count must lie
 within four standard deviations of P times the symbols spent searching.
+
+8.5 Bursts behind a burst that starts no frame
+----------------------------------------------
+
+The bounds of section 8.3 were measured with the reference model on pairs of
+bursts on one channel, 200 pairs per case and rate, by
+``python3 dv/model/pairs_model.py``. The first burst of a pair starts at
+symbol 40 and starts no frame, or a frame that is delivered, and the second
+is a good frame with a 4-byte payload. Each burst has its own carrier offset
+within +-2.4 kHz and clock offset within +-100 ppm. Unless stated otherwise,
+both bursts are at -30 dBFS with noise for 20 dB Es/N0, so the squelch is
+open on the noise. The cases are listed below, with the gap from the last
+symbol of the first burst to the first symbol of the second.
+
+=================  ===================================================  ========
+Case               First burst                                          Gap
+=================  ===================================================  ========
+Sync word 0x22DB   Preamble, 0x22DB in place of the sync word, 6        10 to 50
+                   random bytes
+Length 0xA0        Frame whose length byte reads 0xA0, with its         10 to 50
+                   32-byte payload and CRC
+Under the squelch  Good frame at -45 dBFS with SQ_LEVEL 35, the         20 to 60
+                   second burst at -25 dBFS
+Two sync errors    Frame with two sync-word errors against SYNC_ERR 1,  40
+                   no noise
+Delivered frame    Good frame, 28.8 dB Es/N0                            23
+None               No first burst, no noise                             40
+=================  ===================================================  ========
+
+The share of second frames delivered and the lowest header SNR among them
+are listed below, as designed and with every search timing out 127 symbols
+after its last restart.
+
+=================  ====  =========  ========  ==========  ===========
+Case               Rate  Delivered  Lowest    Without     Lowest SNR
+                         (%)        SNR (dB)  bounds (%)  (dB)
+=================  ====  =========  ========  ==========  ===========
+Sync word 0x22DB   9.6   100.0      17.6      51.0        2.6
+Sync word 0x22DB   4.8   100.0      17.4      29.5        3.4
+Sync word 0x22DB   2.4   100.0      13.2      14.5        3.8
+Length 0xA0        9.6   100.0      11.0      94.5        6.6
+Length 0xA0        4.8   99.5       11.9      43.0        0.0
+Length 0xA0        2.4   99.5       16.3      46.5        1.4
+Under the squelch  9.6   100.0      22.4      66.5        0.9
+Under the squelch  4.8   100.0      22.1      55.0        1.6
+Under the squelch  2.4   100.0      16.8      42.0        0.3
+Two sync errors    9.6   94.0       28.0      54.5        1.3
+Two sync errors    4.8   100.0      26.0      30.0        2.1
+Two sync errors    2.4   100.0      22.1      12.0        2.9
+Delivered frame    9.6   100.0      23.6      100.0       23.6
+Delivered frame    4.8   100.0      23.3      100.0       23.3
+Delivered frame    2.4   100.0      21.7      100.0       21.7
+None               9.6   92.0       15.9      92.0        15.9
+None               4.8   100.0      29.5      100.0       29.5
+None               2.4   100.0      23.5      100.0       23.5
+=================  ====  =========  ========  ==========  ===========
+
+With the bounds, every case meets the target of 99 % except noise-free input
+at 9.6 kbaud. There a burst is lost as often after a first burst as alone,
+because its estimate can leave too late in the preamble for a dotting run,
+so that loss does not come from the first burst. After a length abort one
+pair in 200 is lost at 4.8 and at 2.4 kbaud. The
+acquisition of section 10.1 was measured again with the bounds on 500 bursts
+at 9.6 kbaud and 250 each at 4.8 and 2.4 kbaud. All were delivered, with lock
+times (median and 90th percentile) of 32 / 35, 31 / 34 and 31 / 35 symbols.
+The search timeout case of section 10.5, on 250 bursts, delivered 100.0 %
+with no estimate lost to a REACQ. The bounds only end searches earlier, so
+the false-start rates of section 8.4 still hold.
 
 9 Parameters
 ============

@@ -41,6 +41,8 @@ def first_burst(kind, rng):
         word = airframe.SYNC_WORD ^ (1 << int(rng.integers(0, 8))) ^ (1 << int(rng.integers(8, 16)))
         data = np.unpackbits(rng.integers(0, 256, 6, dtype=np.uint8)).tolist()
         return airframe.bits_to_symbols(preamble + bits_of(word, 16) + data)
+    if kind == "none":
+        return np.zeros(1)
     if kind == "length":
         return airframe.frame_symbols(rng.integers(0, 256, 32, dtype=np.uint8).tobytes(),
                                       length=0xA0)
@@ -55,6 +57,7 @@ CASES = [
     ("Under the squelch", "good", (20, 60), -45.0, -25.0, (-30.0, 20.0), 35),
     ("Two sync errors, no noise", "two_errors", (40, 40), -30.0, -30.0, None, None),
     ("Delivered frame", "good", (23, 23), -30.0, -30.0, (-30.0, 28.8), None),
+    ("None, no noise", "none", (40, 40), -30.0, -30.0, None, None),
 ]
 
 
@@ -104,10 +107,13 @@ def measure(case, rate, count, seed, options):
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--pairs", type=int, default=200, help="pairs per case and rate")
+    parser.add_argument("--only", default="", help="cases whose name starts with this")
     args = parser.parse_args()
     print("%-26s %-4s %6s  %s" % ("Case", "Rate", "Pairs", "  ".join(
         "%s: delivered, lowest SNR" % name for name, _ in CONFIGS)))
     for number, case in enumerate(CASES):
+        if not case[0].startswith(args.only):
+            continue
         for rate in (0, 1, 2):
             cells = []
             for _, options in CONFIGS:
