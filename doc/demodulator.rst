@@ -494,6 +494,7 @@ In WAIT every sample updates the sums and increments a count that saturates
 at 31. After the update the sums are coherent when all of
 
     count >= 24 (``EST_COUNT``),   P >= 256 (``EST_POWER``),   h = 0,
+    P <= 2 R (``EST_RISE``),
     16 mag(C4) > c P,   16 mag(C16) > c P   (``EST_COHERENCE``),
 
 and at 9.6 kbaud also 16 mag(T) > 4 P (``EST_LINE``), hold, with c = 9 at
@@ -509,22 +510,41 @@ passing on the residues that floor() leaves in the sums (components of up to
 15 while P decays to 15), and the strict comparisons keep a channel of
 zero samples (P = 0) from passing.
 
-The AGC holds its largest gain on silence, so ahead of a noise-free burst it
-raises the leading tail of the RRC pulses to about the level of the burst.
-The tail is nonzero for as long as the transmitter's pulse extends before
-its centre, 12 symbols in the test stimulus. It rings near the band edge,
-0.125 Rs beyond the preamble tones, and is coherent enough to pass the
-tests, so an estimate taken on it is 0.125 Rs off. The hold h, in symbols,
-keeps the estimate off the tail. After the update of a sample in WAIT, h is
-set to 16 (``EST_HOLD``) when the count is at least ``EST_COUNT`` and P is
-below ``EST_POWER``. Otherwise it is decremented, down to zero, on every
-sample whose SIDX modulo 4 is zero. A clear, and a REACQ that restarts the
-channel, set h to zero. With noise ahead of the burst P stays above the
-floor and h at zero, so the landing of section 10.1 is not delayed. After
-silence the estimate waits 16 symbols from the rise of P, which covers the
-tail and lets the preamble take over the sums, and it leaves about 9
-symbols into the preamble. h is kept in the step field of the row, which is
-not otherwise used in WAIT.
+The AGC holds its largest gain on silence and on noise too weak for its
+range (section 3.3), so ahead of a strong burst it raises the leading tail
+of the RRC pulses to about the level of the burst. The tail is nonzero for
+as long as the transmitter's pulse extends before its centre, 12 symbols in
+the test stimulus. It rings near the band edge, 0.125 Rs beyond the preamble
+tones, and is coherent enough to pass the tests, so an estimate taken on it
+is 0.125 Rs off. Two holds keep the estimate off the tail, one after silence
+and one on a rise of the power.
+
+The hold h, in symbols, covers a burst after silence. After the update of a
+sample in WAIT, h is set to 16 (``EST_HOLD``) when the count is at least
+``EST_COUNT`` and P is below ``EST_POWER``. Otherwise it is decremented,
+down to zero, on every sample whose SIDX modulo 4 is zero. A clear, and a
+REACQ that restarts the channel, set h to zero. After silence the estimate
+waits 16 symbols from the rise of P, which covers the tail and lets the
+preamble take over the sums, and it leaves about 9 symbols into the
+preamble. h is kept in the step field of the row, which is not otherwise
+used in WAIT.
+
+The rise test covers a burst far above what the sums held before it, over a
+low noise floor or while the sums restart after a clear or a REACQ. The
+reference R is a slow average of P. Every sample in WAIT updates it after P
+as
+
+    R' = R + floor(P / 64) - floor(R / 64),
+
+a time constant of 16 symbols (``EST_REFERENCE_LEAK``), and no estimate is
+taken on a sample with P > 2 R (``EST_RISE``). R is zero after a clear,
+after a REACQ that restarts the channel and outside WAIT. On the leading
+tail P climbs faster than R can follow, so the estimate waits until the
+preamble has held the sums for long enough. After a restart R trails P for
+about 11 symbols. A burst at 10 dB Eb/N0 arrives over noise that already
+holds the AGC at its level, so P rises little above R and the landing of
+section 10.1 moves by 0.2 symbols or less. R is 23 bits, unsigned, and has
+its own field in the row.
 
 A coherent sample moves the channel to SOLVE. The next three samples of the
 channel compute the angles from the held sums, and the third of them carries
@@ -648,18 +668,19 @@ Product terms              21     Exact, per component
 Power term                 20     Unsigned
 C1, C4, C16, T             24     Per component, 16 times the average
 P                          23     Unsigned, 16 times the average
+R                          23     Unsigned, scale of P
 Count                      5      Saturates at 31
 CORDIC x and y             18     Normalised to 16 bits, CORDIC gain 1.65
 CORDIC angles              20     pi 2^-19 units, wraps
 Offset u                   23     2^-20 Rs units
 Estimate E                 21     1/16 frequency-word LSB
 Timing phase theta0        24     2^-24 symbol
-Row of the freq bank       228    C1, C4, C16, T (192), P (23), count (5),
+Row of the freq bank       251    C1, C4, C16, T (192), P (23), count (5),
                                   state (2), SOLVE and SETTLE step or
-                                  h (5), guard (1)
+                                  h (5), guard (1), R (23)
 =========================  =====  ============================================
 
-The row is 189 bits shorter than that of the windowed estimator it replaces,
+The row is 166 bits shorter than that of the windowed estimator it replaces,
 which kept its own history of 8 samples and y(n - 1).
 
 4.4.4 Accuracy, range and landing

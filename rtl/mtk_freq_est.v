@@ -54,8 +54,9 @@ module mtk_freq_est #(
   // ==========================================================================
   // Bank row
   // ==========================================================================
-  // Sums C1, C4, C16 and T, then P, count, state, step and the lag guard. In
-  // SOLVE the four CORDIC states take the place of the sums, P and count.
+  // Sums C1, C4, C16 and T, then P, count, state, step, the lag guard and
+  // the power reference R. In SOLVE the four CORDIC states take the place of
+  // the sums, P and count.
   localparam SUMS = 4;
   localparam SUM_C1 = 0;
   localparam SUM_C4 = 1;
@@ -67,7 +68,8 @@ module mtk_freq_est #(
   localparam STATE_LSB = COUNT_LSB + COUNT_W;
   localparam STEP_LSB = STATE_LSB + STATE_W;
   localparam GUARD_BIT = STEP_LSB + STEP_W;
-  localparam ROW_W = GUARD_BIT + 1;
+  localparam REFERENCE_LSB = GUARD_BIT + 1;
+  localparam ROW_W = REFERENCE_LSB + POWER_W;
   localparam FIELDS_W = STATE_LSB;
   localparam ENGINE_W = CORDIC_X_W + CORDIC_Y_W + ANGLE_W;
 
@@ -82,6 +84,7 @@ module mtk_freq_est #(
   localparam [COUNT_W-1:0] COUNT_MAX = 5'd31;
   localparam [COUNT_W-1:0] EST_COUNT = 5'd24;
   localparam POWER_FLOOR_SHIFT = 8;
+  localparam REFERENCE_SHIFT = 6;
   localparam [STEP_W-1:0] EST_HOLD = 5'd16;
   localparam [STEP_W-1:0] SOLVE_LAST = 5'd2;
   localparam [STEP_W-1:0] SETTLE_LAST_9K6 = `MTK_EST_SETTLE_9K6 - 1;
@@ -387,6 +390,33 @@ module mtk_freq_est #(
   end
 
   // ==========================================================================
+  // Power reference
+  // ==========================================================================
+  // R' = R + floor(P / 64) - floor(R / 64) in WAIT, zero in the other states
+  // and after a restart. The sample rises when P > 2 R.
+  reg [POWER_W-1:0] reference_row_reg;
+  reg [POWER_W-1:0] reference_leak_reg;
+  reg [POWER_W-1:0] reference_reg;
+  reg               rising_reg;
+
+  always @(posedge clk) begin
+    if (stage[1]) begin
+      reference_row_reg <= bank_rd_data[REFERENCE_LSB+:POWER_W];
+    end
+    if (stage[2]) begin
+      reference_leak_reg <= restart_reg ? {POWER_W{1'b0}} :
+          reference_row_reg - {{REFERENCE_SHIFT{1'b0}}, reference_row_reg[POWER_W-1:REFERENCE_SHIFT]};
+    end
+    if (stage[7]) begin
+      reference_reg <= waiting ? reference_leak_reg +
+          {{REFERENCE_SHIFT{1'b0}}, power_reg[POWER_W-1:REFERENCE_SHIFT]} : {POWER_W{1'b0}};
+    end
+    if (stage[8]) begin
+      rising_reg <= {1'b0, power_reg} > {reference_reg, 1'b0};
+    end
+  end
+
+  // ==========================================================================
   // Coherence
   // ==========================================================================
   // One chain takes C4 at stage 8, C16 at 9 and T at 10: absolute values,
@@ -467,7 +497,7 @@ module mtk_freq_est #(
     case (state_reg)
       STATE_WAIT: begin
         step_next = hold_next;
-        if (count_next_reg >= EST_COUNT && power_floor_reg && hold_next == 5'd0 &&
+        if (count_next_reg >= EST_COUNT && power_floor_reg && hold_next == 5'd0 && !rising_reg &&
             coherent_c4_reg && coherent_c16_reg && (coherent_reg || !narrow_reg)) begin
           state_next = STATE_SOLVE;
         end
@@ -662,7 +692,9 @@ module mtk_freq_est #(
 
   wire [FIELDS_W-1:0] wait_fields = {count_next_reg, power_reg, sums_next};
 
-  assign bank_wr_data = {guard_reg, step_next_reg, state_next_reg, solving ? engines : wait_fields};
+  assign bank_wr_data = {
+    reference_reg, guard_reg, step_next_reg, state_next_reg, solving ? engines : wait_fields
+  };
 
   // ==========================================================================
   // Outputs at stage 18

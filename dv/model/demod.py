@@ -43,12 +43,12 @@ GAINS = dict(
 )
 
 # Carrier estimator: leak of the sums, coherence thresholds over the power
-# sum, smallest count of samples before an estimate, samples blanked after it
-# and leak of the in-band power. Normalised PLL: gains in radian per radian at
-# any level.
+# sum, smallest count of samples before an estimate, samples blanked after it,
+# power step over the slow power reference and its leak, and leak of the
+# in-band power. Normalised PLL: gains in radian per radian at any level.
 SLIDING = dict(
     leak=2.0 ** -4, leak_c1=2.0 ** -4, coherence_c4=9 / 16, coherence_c16=9 / 16, min_count=24,
-    min_power=256 / 16, hold=16,
+    min_power=256 / 16, hold=16, rise=2.0, reference_leak=2.0 ** -6,
     coherence_band=12 / 16, coherence_t=4 / 16,
     settle={1: 21, 2: 22, 4: 22}, squelch_leak=2.0 ** -6,
 )
@@ -223,6 +223,7 @@ class Demodulator:
         self.est_sums = np.zeros((count, 6), dtype=complex)
         self.est_count = zeros(int)
         self.est_hold = zeros(int)
+        self.est_reference = zeros()
         self.est_settle = zeros(int)
         self.previous_sq = zeros(bool)
         self.settling = zeros(bool)
@@ -284,6 +285,7 @@ class Demodulator:
         self.est_sums[restart] = 0.0
         self.est_count[restart] = 0
         self.est_hold[restart] = 0
+        self.est_reference[restart] = 0.0
         self.est_settle[mask] = 0
         self.settling[mask] = False
 
@@ -453,12 +455,17 @@ class Demodulator:
         self.est_sums[waiting] += (terms[waiting] - self.est_sums[waiting]) * leak
         self.est_count[waiting] = np.minimum(self.est_count[waiting] + 1, 255)
 
-        # Hold after silence. The AGC raises the leading tail of a burst to
-        # full level, and the tail rings at the band edge.
-        quiet = waiting & (self.est_count >= s["min_count"]) & (self.est_sums[:, 3].real < s["min_power"])
+        # Hold after silence and on a rise of the power. The AGC raises the
+        # leading tail of a burst far above what the sums held before it, and
+        # the tail rings at the band edge.
+        power_sum = self.est_sums[:, 3].real
+        self.est_reference[waiting] += ((power_sum[waiting] - self.est_reference[waiting])
+                                        * s["reference_leak"])
+        quiet = waiting & (self.est_count >= s["min_count"]) & (power_sum < s["min_power"])
         self.est_hold[quiet] = s["hold"]
         ticking = waiting & ~quiet & (self.est_hold > 0) & (self.index % 4 == 0)
         self.est_hold[ticking] -= 1
+        rising = power_sum > s["rise"] * self.est_reference
 
         # The angles take three more samples, with the sums held, and the
         # estimate leaves with the third.
@@ -467,7 +474,7 @@ class Demodulator:
         if self.decimation == 1 and self.o["band_limit"]:
             c4 = c16 = s["coherence_band"]
             t = s["coherence_t"]
-        coherent = (waiting & (self.est_count >= s["min_count"]) & (self.est_hold == 0)
+        coherent = (waiting & (self.est_count >= s["min_count"]) & (self.est_hold == 0) & ~rising
                     & (sums[:, 3].real >= s["min_power"])
                     & (magnitude(sums[:, 1]) >= c4 * sums[:, 3].real)
                     & (magnitude(sums[:, 2]) >= c16 * sums[:, 3].real)
