@@ -253,8 +253,8 @@ module mtk_frame_sync #(
 
   // SETTLE loads the timer with 15 - R, so a search that saw SETTLE and
   // times out at 18 does so R + 4 symbols after SETTLE without a dotting run
-  wire [TIMER_W-1:0] settle_timer = (SETTLED_BOUNDS != 0) ? {{(TIMER_W - 4) {1'b0}}, ~run_needed} :
-      {{(TIMER_W - 1) {1'b0}}, 1'b1};
+  wire [TIMER_W-1:0] settle_timer = (SETTLED_BOUNDS != 0) ?
+      {{(TIMER_W - 4) {1'b0}}, ~run_needed} : {{(TIMER_W - 1) {1'b0}}, 1'b1};
 
   always @(posedge clk) begin
     if (stage_reg[1]) begin
@@ -308,6 +308,7 @@ module mtk_frame_sync #(
   wire frame_abort = slip_abort || lost_abort || length_abort;
   wire frame_end = (state_reg == ST_CRC) && crc_done && !frame_abort;
   wire payload_byte = (state_reg == ST_PAYLOAD) && byte_done && !frame_abort;
+  // Settled bounds, off where a REACQ ends the search (Mintaka-DS)
   wire [TIMER_W-1:0] timeout_limit = (SETTLED_BOUNDS != 0 && settled_reg) ? SLACK_TIMEOUT :
       TIMEOUT;
   wire search_timeout = (state_reg == ST_SEARCH) && !start && !search_restart &&
