@@ -74,11 +74,12 @@ a row (``AGC_DROP_RUN``)
 Otherwise                      P - (P - x) x ``AGC_SLOW``
 =============================  ===============================================
 
-A beat with 16 x < P is a low beat. Low beats in a row are counted and their
-powers summed, and any other beat, blanked or not, restarts the count. The
-reload after ``AGC_DROP_RUN`` low beats lets the estimate follow a drop of
-40 dB within 8 symbols, where the slow decay alone would take about 2400
-beats.
+An unblanked beat with 16 x < P is a low beat. A blanked beat is never a low
+beat, whatever its x, and enters neither the count nor the reload. Low beats
+in a row are counted and their powers summed, and any other beat restarts
+the count. The reload after ``AGC_DROP_RUN`` low beats lets the estimate
+follow a drop of 40 dB within 8 symbols, where the slow decay alone would
+take about 2400 beats.
 
 In tracking mode (tag TRACK) P is frozen, and the low-beat count and the
 stretch count of section 3.2 are held at zero, until a REACQ or a clear. A
@@ -98,17 +99,21 @@ A beat is over the threshold when x exceeds ``BLANK_FACTOR`` times the
 larger of P and ``BLANK_FLOOR``. Such a beat and the next ``BLANK_HOLD``
 beats leave the AGC as zero and do not enter P, and every beat over the
 threshold starts the hold again. Blanked beats in a row form a stretch, so an
-impulse is blanked for its whole length and the hold after it. The floor
-keeps an empty channel (P = 0) from blanking its first beats of noise.
+impulse is blanked for its whole length and the hold after it.
 
 A step up in level looks like an impulse until it outlasts one. In
 acquisition mode the stretch counts its beats and sums x over its first
-``AGC_STEP_RUN`` beats, each x divided by 8 and truncated. A beat over the
-threshold that arrives when the stretch already holds ``AGC_STEP_RUN`` beats
-is a step. It is blanked, P is loaded with the mean of x over the first
-``AGC_STEP_RUN`` beats, and the stretch and the hold end. In tracking mode
-the stretch is not counted, so beats over the threshold are blanked for as
-long as they last. The count starts again at the REACQ that releases P.
+``AGC_STEP_RUN`` beats, each x divided by 8 and truncated. The largest x,
+2^23 at I = Q = -2048, is taken as 2^23 - 1 in this sum, so that eight
+full-scale beats sum to 2^23 - 8 and fit its 23 bits. The stretch is counted
+and summed in the fields of the low-beat count and sum (section 3.5), which
+is possible because a blanked beat is never a low beat. A beat of the other
+kind restarts both. A beat over the threshold that arrives when the stretch
+already holds ``AGC_STEP_RUN`` beats is a step. It is blanked, P is loaded
+with the mean of x over the first ``AGC_STEP_RUN`` beats, and the stretch
+and the hold end. In tracking mode the stretch is not counted, so beats over
+the threshold are blanked for as long as they last. The count starts again
+at the REACQ that releases P.
 
 The outcome of an impulse or a step is listed below. The longest impulse
 blanked whole in acquisition mode, 8 beats, lasts 0.21 ms.
@@ -124,16 +129,50 @@ Impulse of more than 8 beats,  Its first 9 beats blanked and P loaded with its
 acquisition mode               level, the rest passed at the AGC level. P
                                falls back by the reload or the decay of
                                section 3.1 once the impulse ends.
-Step, acquisition mode         P loaded on the 9th beat of the new level when
-                               every beat is over the threshold, and no later
-                               than the 11th when some dip below it. The
-                               beats up to the load are blanked.
+Step, acquisition mode         P loaded on the first beat over the threshold
+                               after 8 blanked beats in a row, which is the
+                               9th beat of the new level when every beat is
+                               over the threshold. The beats up to the load
+                               are blanked.
 Step, tracking mode            Blanked up to the REACQ, then as in
                                acquisition mode
 =============================  ===============================================
 
-A step therefore costs 9 to 11 beats, which is 2.25 to 2.75 symbols of the
-preamble at 9.6 kbaud, 1.1 to 1.4 at 4.8 kbaud and 0.6 to 0.7 at 2.4 kbaud.
+A step whose beats all exceed the threshold therefore costs 9 beats, which
+is 2.25 symbols at 9.6 kbaud, 1.1 at 4.8 kbaud and 0.56 at 2.4 kbaud. A dip
+of one or two beats below the threshold is bridged by the hold and counted,
+and can delay the load by up to two beats. A dip of three beats or more ends
+the stretch. Its third beat passes at the gain of the old P and updates P,
+and the count starts again at the next beat over the threshold. The cost of
+a step whose envelope dips therefore has no fixed bound. The alternating
+preamble falls to zero once per symbol. The most beats that the model blanks
+on it are listed below, for a preamble started at full level, with every
+start phase and a peak power 0 to 40 dB above 16 P. The worst case at 2.4 kbaud has its peak
+11 dB above 16 P. Its first 8 beats over the threshold and the 2 held after
+them end the first stretch, one beat passes, and P is loaded on the 9th beat
+of the next stretch. A preamble that rises through the RRC filter of the
+transmitter lets the attack of P follow it and is blanked less.
+
+=====  =======  ==========================  ==========================
+Rate   Beats    Last blanked beat of the    Last blanked beat, symbols
+       blanked  preamble                    of the preamble
+=====  =======  ==========================  ==========================
+9.6    9        11th                        2.75
+4.8    14       17th                        2.1
+2.4    19       20th                        1.25
+=====  =======  ==========================  ==========================
+
+An impulse among the first 8 beats of a step enters the mean that loads P.
+One beat at I = Q = -2048 in a step to -25 dBFS loads P 16 dB high. The
+beats after the load are then low beats, and the reload of section 3.1
+corrects P on the 8th of them, so that step costs 17 beats, 9 blanked and 8
+passed at a power 16 dB below the AGC level.
+
+After a clear or an enable P is zero, and the threshold is 16 x
+``BLANK_FLOOR`` = 64, which is -51 dBFS. Input whose beats stay below that
+level passes from the first beat. Input above it, noise at -40 dBFS included, is taken as
+a step, so its first 9 beats are blanked and P is loaded with the mean of
+the first 8.
 
 3.3 Gain
 --------
@@ -290,7 +329,8 @@ Quantity                   Bits   Format
 Input I, Q                 12     Two's complement
 Instantaneous power x      24     Unsigned integer
 Power estimate P           32     Unsigned, 8 fraction bits
-Low-beat sum               23     Unsigned integer
+Low-beat or stretch sum    23     Unsigned integer, x / 8 per beat in a
+                                  stretch
 Gain mantissa M            12     Unsigned, 2 fraction bits
 Product x M                24     Two's complement
 Output I, Q                12     Two's complement, -2047 to 2047
@@ -299,8 +339,9 @@ Gain code G                8      Unsigned, in the RSSI field of the side band
 In-band power p            20     Unsigned integer
 In-band average B          25     Unsigned, 6 fraction bits
 RSSI                       8      Two's complement, dB
-Row of the agc bank        61     P, low-beat sum and count, hold count,
-                                  guard
+Row of the agc bank        61     P (32), low-beat or stretch sum (23),
+                                  low-beat or stretch count (3), hold count
+                                  (2), stretch flag (1)
 Row of the burst bank      26     B, squelch
 =========================  =====  ============================================
 
@@ -1590,7 +1631,9 @@ widths as built.
 ==========================  ========  ========  ===============================
 Bank                        Before    After     Change
 ==========================  ========  ========  ===============================
-agc                         62        61        Squelch state moves out
+agc                         62        61        Squelch state moves out, the
+                                                  guard bit becomes the
+                                                  stretch flag
 burst (new)                 n/a       26        In-band average B, squelch
 freq_est                    416       227       Leaky sums, no sample history
 pll                         160       213       Magnitude average N, count,

@@ -274,10 +274,13 @@ for every delivered frame that meets the conditions of its row, at every
 rate, with carrier offsets up to 2.4 kHz and clock offsets up to 100 ppm in
 either direction and white Gaussian noise at the input. They also hold with
 impulses that the receiver blanks and with neighbours up to 10 dB above the
-burst in the adjacent channels. Unless the row says otherwise, Ps is from
--50 to -10 dBFS. Pband is the input noise power within the occupied band,
-and Eb/N0 equals Es/N0 for BPSK. A field with no row for the conditions of a
-frame is not specified for that frame.
+burst in the adjacent channels. An impulse is blanked when its power exceeds
+16 times the receiver's power estimate of the channel, whole if it lasts up
+to 8 beats (0.21 ms) while the channel searches for a burst, and whatever
+its length from sync found to the end of the frame. Unless the row says
+otherwise, Ps is from -50 to -10 dBFS. Pband is the input noise power within
+the occupied band, and Eb/N0 equals Es/N0 for BPSK. A field with no row for
+the conditions of a frame is not specified for that frame.
 
 =========  ===================================  ==============================
 Field      Conditions                           Bound

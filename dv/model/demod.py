@@ -324,7 +324,10 @@ class Demodulator:
         run = p["agc_step_run"]
         full = self.stretch_count >= run
         step = high & counting & full
-        self.stretch_sum = np.where(counting, self.stretch_sum + np.where(full, 0.0, power), 0.0)
+        # x at I = Q = -2048 enters the stretch sum as 2^23 - 1, as in the row
+        stretch_power = np.minimum(power, 2.0 ** 23 - 1)
+        self.stretch_sum = np.where(counting, self.stretch_sum + np.where(full, 0.0, stretch_power),
+                                    0.0)
         self.stretch_count = np.where(counting, np.minimum(self.stretch_count + 1, run), 0)
         self.blank_count = np.where(step, 0, np.where(high, p["blank_hold"],
                                                       np.maximum(self.blank_count - 1, 0)))
