@@ -320,7 +320,12 @@ module mtk_agc #(
   wire continued = (stretch_reg == blank_reg);
   wire [SUM_W-1:0] sum_base = continued ? sum_reg : {SUM_W{1'b0}};
   wire [RUN_W-1:0] run_base = continued ? run_reg : {RUN_W{1'b0}};
-  wire [SQUARE_W-1:0] run_addend = blank_reg ? inst_power_reg >> RUN_SHIFT : inst_power_reg;
+
+  // x = 2^23 (I = Q = -2048) is taken as 2^23 - 1 in a stretch, because
+  // eight full-scale beats would otherwise sum to 2^23 and wrap SUM to zero.
+  wire [SQUARE_W-1:0] stretch_power = inst_power_reg[SQUARE_W-1] ?
+      {1'b0, {SQUARE_W - 1{1'b1}}} : inst_power_reg;
+  wire [SQUARE_W-1:0] run_addend = blank_reg ? stretch_power >> RUN_SHIFT : inst_power_reg;
 
   // Rise or fall, the fall as its two's complement, and the run sum
   reg [POWER_W-1:0] power_stepped_reg;

@@ -18,6 +18,7 @@ module tb_agc #(
   localparam SETTLE_SYMBOLS = 8;
   localparam BLANK_HOLD = 2;
   localparam STEP_RUN = 8;
+  localparam longint STRETCH_MAX = (longint'(1) << 23) - 1;
 
   // ==========================================================================
   // Clock and device
@@ -426,8 +427,23 @@ module tb_agc #(
     end
   endfunction
 
-  task automatic run_step(int channels, bit tracking);
+  // Beat at I = Q = -2048, the largest x of all
+  task automatic corner_beat(input int ch, input bit reacq);
+    int skipped_i;
+    int skipped_q;
+    tone(ch, skipped_i, skipped_q);
+    send(ch, source.next_beat(ch, 1'b0, reacq), -2048, -2048);
+    beats_at_level[ch]++;
+  endtask
+
+  task automatic step_beat(input int ch, input bit clipped, input bit reacq);
+    if (clipped) corner_beat(ch, reacq);
+    else tone_beat(ch, 1'b0, reacq);
+  endtask
+
+  task automatic run_step(int channels, bit tracking, bit clipped);
     real rise_db;
+    real error_db;
     int  blanked;
     for (int ch = 0; ch < channels; ch++) begin
       source.rate[ch] = $urandom_range(2);
@@ -446,11 +462,11 @@ module tb_agc #(
           while (!source.track[ch]) tone_beat(ch, 1'b1, 1'b0);
           set_level(ch, level_db[ch] + rise_db);
           repeat ($urandom_range(200, 20)) begin
-            tone_beat(ch, 1'b0, 1'b0);
+            step_beat(ch, clipped, 1'b0);
             expect_zero(ch, "step in tracking");
           end
           while (source.track[ch]) begin
-            tone_beat(ch, 1'b0, 1'b1);
+            step_beat(ch, clipped, 1'b1);
             expect_zero(ch, "step in tracking");
           end
           blanked--;
@@ -459,15 +475,19 @@ module tb_agc #(
         end
 
         repeat (blanked) begin
-          tone_beat(ch, 1'b0, 1'b0);
+          step_beat(ch, clipped, 1'b0);
           expect_zero(ch, "step");
         end
-        tone_beat(ch, 1'b0, 1'b0);
+        step_beat(ch, clipped, 1'b0);
+        if (clipped) begin
+          error_db = to_db(magnitude(last.i, last.q) / TARGET_AMPLITUDE);
+        end else begin
+          error_db = gain_error_db(ch);
+        end
         if (last.i == 0 && last.q == 0) begin
           fail(ch, $sformatf("step of %.1f dB still blanked after the stretch", rise_db));
-        end else if (gain_error_db(ch) > 1.0 || gain_error_db(ch) < -1.0) begin
-          fail(ch, $sformatf("gain %.2f dB off after a step of %.1f dB", gain_error_db(ch),
-                             rise_db));
+        end else if (error_db > 1.0 || error_db < -1.0) begin
+          fail(ch, $sformatf("gain %.2f dB off after a step of %.1f dB", error_db, rise_db));
         end
 
         // Back down through the low-beat reload
@@ -496,6 +516,7 @@ module tb_agc #(
   segment_e segment[NUM_CHANNELS];
   int       segment_left[NUM_CHANNELS];
   int       noise_amplitude[NUM_CHANNELS];
+  bit       corner[NUM_CHANNELS];
   int       gain_table[2][8];
   int       model_checks = 0;
   int       zero_power_beats = 0;
@@ -634,7 +655,7 @@ module tb_agc #(
         model_stretch[ch] = 1'b0;
       end else begin
         if (!full) begin
-          model_sum[ch] = sum_base + (x >> 3);
+          model_sum[ch] = sum_base + (((x > STRETCH_MAX) ? STRETCH_MAX : x) >> 3);
           model_run[ch] = model_stretch[ch] ? model_run[ch] + 1 : 0;
         end
         model_stretch[ch] = 1'b1;
@@ -679,6 +700,7 @@ module tb_agc #(
       endcase
       set_level(ch, -60.0 + 57.0 * $itor($urandom_range(1000)) / 1000.0);
       noise_amplitude[ch] = 1 << $urandom_range(11);
+      corner[ch] = ($urandom_range(3) == 0);
     end
     clear = !source.started[ch] || ($urandom_range(99) < 3);
     track_next = $urandom_range(99) < 2;
@@ -698,6 +720,10 @@ module tb_agc #(
       SEG_IMPULSE: begin
         i = ($urandom_range(1) == 1) ? 2047 : -2048;
         q = $signed($urandom_range(4000)) - 2000;
+        if (corner[ch]) begin
+          i = -2048;
+          q = -2048;
+        end
       end
       default: begin
         i = $signed($urandom_range(2 * noise_amplitude[ch])) - noise_amplitude[ch];
@@ -743,6 +769,7 @@ module tb_agc #(
     int beats;
     int max_width;
     int tracking;
+    int clipped;
     if (!$value$plusargs("seed=%d", seed)) seed = $urandom;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "settle";
     if (!$value$plusargs("channels=%d", channels)) channels = 1;
@@ -751,6 +778,7 @@ module tb_agc #(
     if (!$value$plusargs("beats=%d", beats)) beats = 2000;
     if (!$value$plusargs("max_width=%d", max_width)) max_width = STEP_RUN;
     if (!$value$plusargs("tracking=%d", tracking)) tracking = 0;
+    if (!$value$plusargs("clipped=%d", clipped)) clipped = 0;
     void'($urandom(seed));
     $display("tb_agc: %0d channels in the bank, seed %0d", NUM_CHANNELS, seed);
     if (channels > NUM_CHANNELS) channels = NUM_CHANNELS;
@@ -775,7 +803,7 @@ module tb_agc #(
     case (scenario)
       "settle":  run_settle(channels, rate, 4);
       "impulse": run_impulse(channels, max_width, tracking);
-      "step":    run_step(channels, tracking);
+      "step":    run_step(channels, tracking, clipped);
       "track":   run_track(channels);
       "model":   run_model(channels, beats);
       default:   $fatal(1, "unknown scenario %s", scenario);
