@@ -1563,7 +1563,9 @@ at 9.6 kbaud and 250 each at 4.8 and 2.4 kbaud. All were delivered, with lock
 times (median and 90th percentile) of 32 / 35, 31 / 34 and 31 / 35 symbols.
 The search timeout case of section 10.5, on 250 bursts, delivered 100.0 %
 with no estimate lost to a REACQ. The bounds only end searches earlier, so
-the false-start rates of section 8.4 still hold.
+the false-start rates of section 8.4 still hold. On the noise of section
+10.3 the model made 6 frame starts and 1 carrier estimate in 1,200,000
+symbols with the bounds, as without them.
 
 9 Parameters
 ============
