@@ -208,48 +208,70 @@ sets CLIP in its side band, whether or not it is blanked.
 ------------------------------------
 
 RSSI and the squelch are formed from the in-band power of the channel,
-measured at 4 sps on the band-limited sample z(n) of section 4.4.1, so that
-neither the noise outside the band of the burst nor the leakage of an
-adjacent channel holds the squelch open. At 4.8 and 2.4 kbaud z(n) is the
-decimator output of section 4.3, and at 9.6 kbaud it is that output through
-the band limit of section 4.4.1, four samples late. The AGC hands
-on CLIP, SQ = 0, FREQ = 0 and the gain code of each beat in the side band,
-the gain code in the field that carries RSSI further down the chain. The code is G = 8 min(E, 23) + j, where j is the
-3-bit mantissa bin of section 3.3, and the decimator hands on the code of the
+measured at 4 sps on the sample z(n) of section 4.4.1, so that neither the
+noise outside the band of the burst nor the leakage of an adjacent channel
+holds the squelch open. At 9.6 kbaud z(n) is the decimator output through
+the band limit of section 4.4.1, four samples late. At 4.8 and 2.4 kbaud
+z(n) is the decimator output of section 4.3 itself, and the noise that the
+decimator passes outside the occupied band is cancelled by a lag-one term
+instead. The AGC hands on CLIP, SQ = 0, FREQ = 0 and the gain code of each
+beat in the side band, the gain code in the field that carries RSSI further
+down the chain. The code is G = 8 min(E, 23) + j, where j is the 3-bit
+mantissa bin of section 3.3, and the decimator hands on the code of the
 last beat of each sample.
 
 The burst detector ``mtk_burst_det`` belongs to the AGC and burst detector
 unit and sits beside the filter array on the decimator output, with the
 same latency of 18 clocks. For each 4-sps sample z = zi + j zq of a channel
 (``m_lag0`` of the filter array, 2 clocks after ``s_valid``) it updates its
-power average B, an unsigned 25-bit word with 6 fraction
-bits, as
+power average B, an unsigned 27-bit word with 6 fraction bits, as
 
-    p = zi^2 + zq^2,   B' = B + p - floor(B / 64),
+    p = zi(n)^2 + zq(n)^2 + 3 (zi(n) zi(n - 1) + zq(n) zq(n - 1)),
+    B' = max(0, B + p - floor(B / 64)),
 
 so that B / 64 is the mean of p with a time constant of 64 samples
-(16 symbols). The RSSI of the sample is computed from B', referred to the
-input through the gain of the code G, in units of 1/256 dB:
+(16 symbols). The lag-one term is used at 4.8 and 2.4 kbaud only. There
+z(n - 1) is the previous sample of the channel, zero after a clear. In the
+frequency domain p weights the power at f by 1 + 3 cos(2 pi f / (4 Rs)),
+which is 4 at the carrier and -2 at the edges of the 4-sps band. Behind the
+decimator this weight reads white input noise as its power within 1.25 Rs
+with the gain that it has on random data, +5.6 dB at 4.8 kbaud (+5.7 dB for
+noise at 2.4 kbaud), so the reading no longer grows with the noise. A single
+p can be negative, and B' is held at zero from below.
 
-    RSSI = round((771 e + T(k) - L(j) + 1541 (floor(E / 2) + 2) - C) / 256),
+The gain of the code is averaged as well, because the gain of one beat
+scatters around the mean gain of the samples that B holds. With g = 1541
+(floor(E / 2) + 2) - L, the gain of the AGC in 1/256 dB with the sign
+reversed, and g16 = floor((g + 8) / 16), the average A in 1/16 dB with 5
+fraction bits is
+
+    A' = A + g16 - floor(A / 32),
+
+restarted as A' = 32 g16 at a clear, a time constant of 32 samples. The RSSI
+of the sample is B' referred to the input through A', in units of 1/256 dB:
+
+    RSSI = round((771 e + T(k) + floor(A' / 2) - C) / 256),
 
 where e is the position of the leading one of B', k the 4 bits below it
 (zeros below bit 0), T(k) = round(2560 log10(1 + (k + 0.5) / 16)), E =
 floor(G / 8) and j = G mod 8. L = round(5120 log10(M)) for the mantissa M of
 section 3.3 that E mod 2 and j select. The outer round() takes a half up.
-The result is saturated to -128 to 127, and B' = 0 reads -128. The term 1541
-(floor(E / 2) + 2) - L is the gain of the AGC in 1/256 dB with the sign
-reversed. C is 19265 at 4.8 and 2.4 kbaud and 19444 at 9.6 kbaud. The value
-19265 is round(2560 log10(4 x 2 x 2047^2)), which takes the 6 fraction bits
-of B, the CIC gain of 1/4 in amplitude (1/16 in power) and the full scale
-into account. Full scale (0 dBFS) is the power of an input at I = Q = 2047.
+The result is saturated to -128 to 127, and B' = 0 reads -128. C is 19444 at
+9.6 kbaud and 20622 at 4.8 and 2.4 kbaud. The value 19265 =
+round(2560 log10(4 x 2 x 2047^2)) takes the 6 fraction bits of B, the CIC
+gain of 1/4 in amplitude (1/16 in power) and the full scale into account.
+Full scale (0 dBFS) is the power of an input at I = Q = 2047.
+
 At 9.6 kbaud C is larger by 179, which takes out the mean power gain of the
 band limit on the signal that B holds at sync found, 1.175 (+0.70 dB). That
 signal is the preamble tail and the sync word, RRC-shaped with a roll-off of
-0.25 and weighted by the time constant of B. The gain follows from h, and it
-would be +0.77 dB on the preamble tones (4.8 kHz) alone and +0.61 dB on
-random data. The error before rounding is within 0.3 dB. The table L is
-listed below.
+0.25 and weighted by the time constant of B. The gain follows from h, and
+it would be +0.77 dB on the preamble tones (4.8 kHz) alone and +0.61 dB on
+random data. The band limit passes white noise with +1.44 dB, 1.18 times
+its gain on the signal, so a noisy channel reads up to 0.3 dB high. At 4.8
+and 2.4 kbaud C is larger by 1357 (5.30 dB), the gain of p on the preamble
+tail and sync word, which lies between +4.6 dB on the preamble tones and
++5.6 dB on random data. The table L is listed below.
 
 ========  =====  =====  =====  =====  =====  =====  =====  =====
 E mod 2   j = 0  j = 1  j = 2  j = 3  j = 4  j = 5  j = 6  j = 7
@@ -259,50 +281,79 @@ E mod 2   j = 0  j = 1  j = 2  j = 3  j = 4  j = 5  j = 6  j = 7
 ========  =====  =====  =====  =====  =====  =====  =====  =====
 
 RSSI therefore reads the mean in-band power of the channel (signal and the
-noise of the 4-sps band) in dBFS at the input, without the fast-attack bias
-of P. The squelch of a channel opens when RSSI is -SQ_LEVEL or higher and
+noise within 1.25 Rs) in dBFS at the input, without the fast-attack bias of
+P. The squelch of a channel opens when RSSI is -SQ_LEVEL or higher and
 closes when RSSI is -SQ_LEVEL - 3 or lower. In between it keeps its state. A
-clear zeroes B and closes the squelch. B keeps running in tracking mode.
+clear zeroes B and the previous sample, restarts A and closes the squelch. B
+and A keep running in tracking mode.
 
 The error of RSSI at sync found against 10 log10(Ps + Pband) (section 6.4 of
 the Mintaka-RX interface datasheet) was measured on the floating-point model
-of section 10 before rounding, with bursts at -25 dBFS of a 4-byte payload,
+of section 10 with ``python3 dv/model/run_rssi.py --bursts 1500 --esn0
+inf,4,5,7,10``. The bursts carry a 4-byte payload at -25, -40 and -32 dBFS,
 carrier offsets across 2.4 kHz and clock offsets across 100 ppm. The mean,
-the standard deviation and the range of the error are listed below in dB.
+the standard deviation and the range of the error before rounding are listed
+below in dB, with the frames whose header RSSI lies outside +-2 dB.
 
-====  ===========  ===================  ======  ===================
-Rate  Noise-free   Noise-free           10 dB   10 dB Eb/N0
-      frames       mean, sd, range      frames  mean, sd, range
-====  ===========  ===================  ======  ===================
-9.6   67           +0.13, 0.11,         300     +0.04, 0.46,
-                   -0.26 to +0.35               -1.09 to +1.41
-4.8   92           -0.17, 0.03,         300     +0.47, 0.42,
-                   -0.26 to -0.12               -0.60 to +1.72
-2.4   91           -0.54, 0.09,         299     +0.27, 0.51,
-                   -0.71 to -0.34               -1.03 to +1.78
-====  ===========  ===================  ======  ===================
+====  ========  ============  =====  ====  ==============  =======
+Rate  Es/N0     Frames        Mean   SD    Range           Outside
+====  ========  ============  =====  ====  ==============  =======
+9.6   No noise  1500 of 1500  -0.03  0.09  -0.24 to +0.30  0
+9.6   4         623 of 1500   +0.23  0.53  -1.92 to +1.77  1
+9.6   5         1015 of 1500  +0.16  0.49  -1.59 to +1.78  0
+9.6   7         1435 of 1500  +0.14  0.46  -1.42 to +1.52  0
+9.6   10        1499 of 1500  +0.05  0.35  -1.21 to +1.19  0
+4.8   No noise  1500 of 1500  +0.08  0.04  -0.04 to +0.18  0
+4.8   4         478 of 1500   +0.09  0.60  -1.68 to +2.26  2
+4.8   5         968 of 1500   +0.05  0.56  -1.83 to +1.62  0
+4.8   7         1455 of 1500  +0.01  0.50  -1.70 to +1.49  0
+4.8   10        1500 of 1500  -0.00  0.36  -1.32 to +1.12  0
+2.4   No noise  1500 of 1500  -0.15  0.06  -0.32 to -0.03  0
+2.4   4         449 of 1500   +0.02  0.58  -2.05 to +1.61  0
+2.4   5         907 of 1500   -0.03  0.54  -1.79 to +1.43  0
+2.4   7         1431 of 1500  -0.07  0.48  -1.56 to +1.50  0
+2.4   10        1498 of 1500  -0.12  0.37  -1.63 to +1.09  0
+====  ========  ============  =====  ====  ==============  =======
 
-With a neighbour 10 dB above the burst at 9.6 kbaud and 10 dB Eb/N0, without
-offsets, the error is +1.15 dB on average (sd 0.79 dB, up to +3.67 dB), from
-the part of the neighbour that the band limit passes.
+Frames counts the delivered frames of those sent. The spread that remains
+at 4 dB Es/N0 is that of the power of the preamble tail and sync word over
+the time constant of B, so about one frame in 500 still reads just outside
+the bound there.
 
-On a burst at 10 dB Eb/N0, B rises 5.4 dB above the noise at 4.8 and 2.4
-kbaud and about 8.7 dB at 9.6 kbaud, where the band limit removes half of the
-noise. With
-SQ_LEVEL set 3 dB above the RSSI of the noise alone, the squelch opens within
-about 10 symbols of the preamble and stays shut on the noise (section 10.3).
+With a neighbour 10 dB above the burst at 9.6 kbaud and 10 dB Eb/N0,
+without offsets (``--neighbour``), the error is +1.08 dB on average (sd 0.58 dB, up to +2.70
+dB, 14 of 224 frames outside +-2 dB), from the part of the neighbour that
+the band limit passes between 6.5 and 11 kHz.
 
-The unit reads its row (B and the squelch state, 26 bits, bank burst) at
-``s_valid`` and registers z0 at ``s_lag_valid``. Two 10 x 10-bit
-multipliers square it in the next two clocks. B' takes two more clocks, the
-leading one of B' and the 4 bits below it one, the sum of the tables one and
-the saturation and squelch decision one, so the row is written back 10
-clocks after ``s_valid``. ``m_sq`` and ``m_rssi`` leave 18 clocks after
-``s_valid`` together with the filter outputs of the same tag and hold until
-the next result. The FLL and timing unit writes them into the SQ and RSSI
-fields of the side band it hands on, so the PLL and the frame synchronizer
-see them as before. Upstream of the filter array the SQ field is zero. The
-ports of the unit are listed below.
+On a burst at 10 dB Eb/N0, B rises about 9 dB above the noise at every
+rate. With SQ_LEVEL set 3 dB above the RSSI of the noise alone, the squelch
+opens within 8 symbols of the preamble at 9.6 and 4.8 kbaud and within 15
+symbols at 2.4 kbaud, where the gain average follows the attack of the AGC
+over more of the preamble, and stays shut on the noise (section 10.3).
+
+The unit reads its row (B, the squelch state, the previous sample and A, 64
+bits, bank burst) at ``s_valid`` and registers z0 at ``s_lag_valid``. Four
+10 x 10-bit multipliers (two without the lag-one term) form the squares and
+the lag-one products in the next two clocks. B' takes two more clocks, the
+leading one of B' and the 4 bits below it one, the sum of the tables one
+and the saturation and squelch decision one, so the row is written back 10
+clocks after ``s_valid``. A' is formed 2 clocks after ``s_valid``. ``m_sq`` and ``m_rssi`` leave 18
+clocks after ``s_valid`` together with the filter outputs of the same tag
+and hold until the next result. The FLL and timing unit writes them into
+the SQ and RSSI fields of the side band it hands on, so the PLL and the
+frame synchronizer see them as before. Upstream of the filter array the SQ
+field is zero. The parameters and ports of the unit are listed below.
+
+==================  ========  ==================================================
+Parameter           Default   Meaning
+==================  ========  ==================================================
+``OFFSET_9K6``      19444     C at 9.6 kbaud, for 6 fraction bits of B
+``LEAK_SHIFT``      6         Leak of B (time constant 2^LEAK_SHIFT samples)
+                              and its fraction bits. Each fraction bit past 6
+                              adds 771 to C
+``GAIN_SHIFT``      5         Leak and fraction bits of A
+``LAG``             1         1 builds the lag-one term and its row field
+==================  ========  ==================================================
 
 ===============  ======  ====================================================
 Port             Width   Meaning
@@ -336,13 +387,14 @@ Product x M                24     Two's complement
 Output I, Q                12     Two's complement, -2047 to 2047
 Gain code G                8      Unsigned, in the RSSI field of the side band
                                   up to the burst detector
-In-band power p            20     Unsigned integer
-In-band average B          25     Unsigned, 6 fraction bits
+In-band power p            24     Two's complement
+In-band average B          27     Unsigned, 6 fraction bits
+Gain average A             16     Two's complement, 1/16 dB, 5 fraction bits
 RSSI                       8      Two's complement, dB
 Row of the agc bank        61     P (32), low-beat or stretch sum (23),
                                   low-beat or stretch count (3), hold count
                                   (2), stretch flag (1)
-Row of the burst bank      26     B, squelch
+Row of the burst bank      64     B, squelch, previous sample z(n - 1), A
 =========================  =====  ============================================
 
 4 Derotator, FLL correction and decimator

@@ -59,6 +59,45 @@ Code  Word                Periodic  Aperiodic  Odd
 15    3DF7D84AC2E448B8    -18.1     -20.6      -18.1
 ====  ==================  ========  =========  =====
 
+1.2 RSSI
+--------
+
+The header RSSI comes from the burst detector of Mintaka-RX (its
+demodulation algorithm, section 3.4) at the 9.6 kbaud setting, behind the
+band limit and without the lag-one term. The chip Es/N0 is 18.1 dB below
+Eb/N0, so the spread burst lies below the noise within the band at low Eb/N0
+and above it at high Eb/N0. The band limit reads white noise 1.44 dB high
+(its noise bandwidth of 16.7 kHz against 12 kHz) and the spread signal
+0.61 dB high. The offset C of RATE 0 is 19526, which takes out 1.02 dB,
+halfway between the two, so the bias lies within 0.42 dB whatever the share
+of the noise.
+
+The averages are longer than in Mintaka-RX, because a reading that is mostly
+noise needs many samples. B leaks by 2^-10, a time constant of 1,024 beats
+(256 chips), and the gain average by 2^-8 (256 beats). The preamble lasts
+16,384 beats, so both have settled on the burst at sync found. B then holds
+10 fraction bits, and the unit adds 4 x 771 to C for them. The squelch of
+the burst detector is not used.
+
+The error at sync found against 10 log10(Ps + Pband), with Pband the input
+noise within 12 kHz, was measured on the Mintaka-RX model with these
+settings by ``python3 dv/model/ds/ds_rssi.py --bursts 200``. The bursts
+carry the preamble and sync word with a random test code and offsets across
+2.4 kHz and 100 ppm. The mean, the standard deviation and the range of the
+error before rounding are listed below in dB. The last column counts the
+bursts whose header RSSI would lie outside +-2 dB, averaged over the
+position of the true level between two whole dB.
+
+=====  =======  ======  =====  ====  ==============  =======
+Eb/N0  Ps dBFS  Bursts  Mean   SD    Range           Outside
+=====  =======  ======  =====  ====  ==============  =======
+4      -45      200     +0.42  0.23  -0.18 to +0.98  0.0
+10     -40.7    200     +0.32  0.24  -0.32 to +0.93  0.0
+13     -35      200     +0.23  0.24  -0.34 to +0.86  0.0
+20     -30      200     -0.11  0.23  -0.62 to +0.43  0.0
+30     -25      200     -0.52  0.15  -1.05 to -0.05  0.0
+=====  =======  ======  =====  ====  ==============  =======
+
 2 Code search
 =============
 

@@ -247,7 +247,8 @@ FREQ        The whole carrier offset removed from the burst, which is the
             integrator. It is positive when the carrier lies above the
             channel centre.
 RSSI        The power of the channel within 12 kHz (1.25 times the chip
-            rate) centred on the channel, signal and noise alike
+            rate) centred on the channel, signal and noise alike, averaged
+            with a time constant of 256 chips
 SNR         Es/N0 of the burst, with Es the energy of one symbol of 64
             chips and N0 the density of the input noise
 TIMESTAMP   The beat count of section 8.1

@@ -61,6 +61,17 @@ BAND_TAPS = np.array([-3, -4, 4, 20, 30, 20, 4, -4, -3]) / 64.0
 # the in-band power holds at sync found, in 1/256 dB, taken out of RSSI
 BAND_GAIN_LOG = 179
 
+# In-band power at D = 2 and 4: abs(z)^2 plus LAG_WEIGHT times the lag-one
+# product Re z(n) conj z(n - 1), which cancels the noise that the decimator
+# passes outside the occupied band. LAG_GAIN_LOG is its gain on the preamble
+# tail and sync word in 1/256 dB, taken out of RSSI.
+LAG_WEIGHT = 3.0
+LAG_GAIN_LOG = 1357
+
+# RSSI refers the in-band power to the input through the AGC gain in dB
+# averaged with this leak, so that the gain of one beat does not scatter it
+GAIN_LEAK = 2.0 ** -5
+
 EVENT_DELAY = 8                  # beats from the event's symbol to its REACQ
 NORMALISED = dict(
     kp_acq=2 * np.pi * 2.0 ** -4, ki_acq=2 * np.pi * 2.0 ** -8,
@@ -83,6 +94,11 @@ NORMALISED = dict(
 # (tracking gain and narrow pair) or "hold" (no correction)
 # fll_scale: factor on the FLL correction (0 holds the FLL after the estimate)
 # band_limit: estimator and burst detector take BAND_TAPS at D = 1
+# inband_lag: in-band power with the lag-one product at D = 2 and 4 (default
+# True)
+# gain_average: RSSI through the averaged gain (default True), gain_leak its
+# leak (default GAIN_LEAK), band_gain_log the offset of the band limit in
+# 1/256 dB (default BAND_GAIN_LOG)
 # event_delay: beats from a REACQ's symbol to the sample that carries it
 # timeout_reacq: a search timeout raises REACQ "always", or only after
 # "settle" (a search that saw SETTLE)
@@ -209,6 +225,8 @@ class Demodulator:
         self.track = zeros(bool)
         self.gain = zeros()
         self.inband_power = zeros()
+        self.inband_previous = zeros(complex)
+        self.inband_gain = np.full(count, np.nan)
 
         # derotator, decimator, filters
         self.freq = zeros()
@@ -374,10 +392,23 @@ class Demodulator:
     def inband(self, x):
         """Squelch and RSSI from the in-band power, referred to the input."""
         p = self.p
-        self.inband_power += (np.abs(x) ** 2 - self.inband_power) * self.s["squelch_leak"]
-        referred = self.inband_power * 16.0 / np.maximum(self.gain, 1e-30) ** 2
+        power = np.abs(x) ** 2
+        lag = self.decimation > 1 and self.o.get("inband_lag", True)
+        if lag:
+            power += LAG_WEIGHT * np.real(x * np.conj(self.inband_previous))
+        self.inband_previous = x.copy()
+        self.inband_power += (power - self.inband_power) * self.s["squelch_leak"]
+        self.inband_power = np.maximum(self.inband_power, 0.0)
+        gain_log = 20 * np.log10(np.maximum(self.gain, 1e-30))
+        if self.o.get("gain_average", True):
+            self.inband_gain = np.where(np.isnan(self.inband_gain), gain_log, self.inband_gain)
+            self.inband_gain += (gain_log - self.inband_gain) * self.o.get("gain_leak", GAIN_LEAK)
+            gain_log = self.inband_gain
+        referred = self.inband_power * 16.0 / 10.0 ** (gain_log / 10.0)
         if self.decimation == 1 and self.o["band_limit"]:
-            referred /= 10.0 ** (BAND_GAIN_LOG / 2560.0)
+            referred /= 10.0 ** (self.o.get("band_gain_log", BAND_GAIN_LOG) / 2560.0)
+        if lag:
+            referred /= 10.0 ** (LAG_GAIN_LOG / 2560.0)
         self.rssi_exact = np.where(self.inband_power > 0, 10 * np.log10(
             np.maximum(referred, 1e-30) / (2 * FULL_SCALE ** 2)), -128.0)
         rssi = np.round(self.rssi_exact)
