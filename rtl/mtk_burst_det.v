@@ -6,7 +6,10 @@
 module mtk_burst_det #(
     parameter NUM_CHANNELS = 128,
     parameter TAG_W        = `MTK_TAG_W,
-    parameter OFFSET_9K6   = 19444
+    parameter OFFSET_9K6   = 19444,
+    parameter LEAK_SHIFT   = 6,
+    parameter GAIN_SHIFT   = 5,
+    parameter LAG          = 1
 ) (
     input  wire                     clk,
     input  wire                     rst_n,
@@ -30,13 +33,15 @@ module mtk_burst_det #(
   localparam ADDR_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
   localparam X_W = `MTK_LINE_W;
   localparam SQUARE_W = 2 * X_W;
-  localparam AVG_W = 25;
-  localparam LEAK_SHIFT = 6;
+  localparam POWER_W = SQUARE_W + 4;
+  localparam AVG_W = ((LAG != 0) ? 21 : 20) + LEAK_SHIFT;
+  localparam GAIN_W = 11;
   localparam MSB_W = 5;
   localparam MANT_W = 4;
   localparam CODE_W = `MTK_RSSI_W;
   localparam RSSI_W = `MTK_RSSI_W;
   localparam SUM_W = 18;
+  localparam GAIN_AVG_W = GAIN_W + GAIN_SHIFT;
   localparam LATENCY = 18;
   localparam BANK_FLOP_LIMIT = 1024;
 
@@ -52,8 +57,13 @@ module mtk_burst_det #(
 
   localparam signed [SUM_W-1:0] LOG2_STEP = 18'sd771;
   localparam signed [SUM_W-1:0] GAIN_STEP = 18'sd1541;
+  // Offsets at 6 fraction bits of B, and the log of the further fraction
+  // bits of a longer average
   localparam signed [SUM_W-1:0] FULL_SCALE_LOG = 18'sd19265;
-  localparam signed [SUM_W-1:0] FULL_SCALE_LOG_9K6 = OFFSET_9K6;
+  localparam signed [SUM_W-1:0] LAG_GAIN_LOG = 18'sd1357;
+  localparam signed [SUM_W-1:0] FRACTION_LOG = (LEAK_SHIFT - 6) * LOG2_STEP;
+  localparam signed [SUM_W-1:0] FULL_SCALE_LOG_LAG = FULL_SCALE_LOG + LAG_GAIN_LOG + FRACTION_LOG;
+  localparam signed [SUM_W-1:0] FULL_SCALE_LOG_9K6 = OFFSET_9K6 + FRACTION_LOG;
   localparam signed [SUM_W-1:0] HALF = 18'sd128;
   localparam signed [SUM_W-1:0] RSSI_MAX = 18'sd127;
   localparam signed [SUM_W-1:0] RSSI_MIN = -18'sd128;
@@ -62,7 +72,9 @@ module mtk_burst_det #(
   // Row of the burst bank
   localparam ROW_AVG_LSB = 0;
   localparam ROW_SQ = ROW_AVG_LSB + AVG_W;
-  localparam ROW_W = ROW_SQ + 1;
+  localparam ROW_PREVIOUS_LSB = ROW_SQ + 1;
+  localparam ROW_GAIN_LSB = ROW_PREVIOUS_LSB + ((LAG != 0) ? 2 * X_W : 0);
+  localparam ROW_W = ROW_GAIN_LSB + GAIN_AVG_W;
 
   // ==========================================================================
   // Slot pipeline, one-hot by cycle after s_valid
@@ -132,13 +144,15 @@ module mtk_burst_det #(
       .wr_data(row_next)
   );
 
-  reg [AVG_W-1:0] avg_reg;
-  reg             sq_reg;
+  reg        [     AVG_W-1:0] avg_reg;
+  reg                         sq_reg;
+  reg signed [GAIN_AVG_W-1:0] gain_avg_reg;
 
   always @(posedge clk) begin
     if (stage[1]) begin
-      avg_reg <= clear_reg ? {AVG_W{1'b0}} : rd_data[ROW_AVG_LSB+:AVG_W];
-      sq_reg  <= !clear_reg && rd_data[ROW_SQ];
+      avg_reg      <= clear_reg ? {AVG_W{1'b0}} : rd_data[ROW_AVG_LSB+:AVG_W];
+      sq_reg       <= !clear_reg && rd_data[ROW_SQ];
+      gain_avg_reg <= $signed(rd_data[ROW_GAIN_LSB+:GAIN_AVG_W]);
     end
   end
 
@@ -179,23 +193,81 @@ module mtk_burst_det #(
   );
 
   // ==========================================================================
+  // Lag-one products with the previous sample of the row
+  // ==========================================================================
+  wire [SQUARE_W-1:0] i_cross;
+  wire [SQUARE_W-1:0] q_cross;
+
+  generate
+    if (LAG != 0) begin : g_lag
+      reg [X_W-1:0] previous_i_reg;
+      reg [X_W-1:0] previous_q_reg;
+
+      always @(posedge clk) begin
+        if (stage[1]) begin
+          previous_i_reg <= clear_reg ? {X_W{1'b0}} : rd_data[ROW_PREVIOUS_LSB+:X_W];
+          previous_q_reg <= clear_reg ? {X_W{1'b0}} : rd_data[ROW_PREVIOUS_LSB+X_W+:X_W];
+        end
+      end
+
+      mtk_mult #(
+          .A_W(X_W),
+          .B_W(X_W)
+      ) u_mult_cross_i (
+          .clk(clk),
+          .a  (i_reg),
+          .b  (previous_i_reg),
+          .p  (i_cross)
+      );
+
+      mtk_mult #(
+          .A_W(X_W),
+          .B_W(X_W)
+      ) u_mult_cross_q (
+          .clk(clk),
+          .a  (q_reg),
+          .b  (previous_q_reg),
+          .p  (q_cross)
+      );
+    end else begin : g_no_lag
+      assign i_cross = {SQUARE_W{1'b0}};
+      assign q_cross = {SQUARE_W{1'b0}};
+    end
+  endgenerate
+
+  // ==========================================================================
   // Power average
   // ==========================================================================
-  reg [SQUARE_W-1:0] power_reg;
-  reg [   AVG_W-1:0] leaked_reg;
+  // At 4.8 and 2.4 kbaud three times the lag-one product Re z(n) conj z(n-1)
+  // is added, which cancels the decimator's noise outside the occupied band.
+  // The sum can be negative, so B' is held at zero from below.
+  localparam PAD_W = POWER_W - SQUARE_W;
+  wire signed [POWER_W-1:0] i_square_wide = {{PAD_W{1'b0}}, i_square};
+  wire signed [POWER_W-1:0] q_square_wide = {{PAD_W{1'b0}}, q_square};
+  wire signed [POWER_W-1:0] i_cross_wide = {{PAD_W{i_cross[SQUARE_W-1]}}, i_cross};
+  wire signed [POWER_W-1:0] q_cross_wide = {{PAD_W{q_cross[SQUARE_W-1]}}, q_cross};
+  wire signed [POWER_W-1:0] square_sum = i_square_wide + q_square_wide;
+  wire signed [POWER_W-1:0] cross_sum = i_cross_wide + q_cross_wide;
+  wire use_lag = (LAG != 0) && !narrow_reg;
+
+  reg signed [POWER_W-1:0] power_reg;
+  reg [AVG_W-1:0] leaked_reg;
 
   always @(posedge clk) begin
     if (stage[POWER_STAGE]) begin
-      power_reg  <= i_square + q_square;
+      power_reg  <= use_lag ? square_sum + cross_sum + (cross_sum <<< 1) : square_sum;
       leaked_reg <= avg_reg - (avg_reg >> LEAK_SHIFT);
     end
   end
 
+  wire signed [AVG_W:0] leaked_wide = {1'b0, leaked_reg};
+  wire signed [AVG_W:0] power_wide = {{(AVG_W + 1 - POWER_W) {power_reg[POWER_W-1]}}, power_reg};
+  wire signed [AVG_W:0] avg_sum = leaked_wide + power_wide;
   reg [AVG_W-1:0] avg_next_reg;
 
   always @(posedge clk) begin
     if (stage[AVG_STAGE]) begin
-      avg_next_reg <= leaked_reg + {{(AVG_W - SQUARE_W) {1'b0}}, power_reg};
+      avg_next_reg <= avg_sum[AVG_W] ? {AVG_W{1'b0}} : avg_sum[AVG_W-1:0];
     end
   end
 
@@ -230,15 +302,47 @@ module mtk_burst_det #(
   end
 
   wire signed [SUM_W-1:0] gain_steps = $signed({{(SUM_W - 4) {1'b0}}, gain_exp[4:1]}) + 18'sd2;
-
-  // At 9.6 kbaud the offset also takes out the mean gain of the band limit on
-  // the preamble tail and sync word (179/256 dB)
-  wire signed [SUM_W-1:0] offset = narrow_reg ? FULL_SCALE_LOG_9K6 : FULL_SCALE_LOG;
-  reg signed  [SUM_W-1:0] gain_term_reg;
+  reg signed  [SUM_W-1:0] gain_now_reg;
 
   always @(posedge clk) begin
     if (stage[1]) begin
-      gain_term_reg <= gain_steps * GAIN_STEP - $signed(gain_log) - offset + HALF;
+      gain_now_reg <= gain_steps * GAIN_STEP - $signed(gain_log);
+    end
+  end
+
+  // Gain average in 1/16 dB with GAIN_SHIFT fraction bits, restarted at the
+  // gain of a clear
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [SUM_W-1:0] gain_now_rounded = (gain_now_reg + 18'sd8) >>> 4;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [GAIN_AVG_W-1:0] gain_now_wide = {
+    {GAIN_SHIFT{gain_now_rounded[GAIN_W-1]}}, gain_now_rounded[GAIN_W-1:0]
+  };
+  reg signed [GAIN_AVG_W-1:0] gain_avg_next_reg;
+
+  always @(posedge clk) begin
+    if (stage[2]) begin
+      gain_avg_next_reg <= clear_reg ? gain_now_wide <<< GAIN_SHIFT :
+          gain_avg_reg + gain_now_wide - (gain_avg_reg >>> GAIN_SHIFT);
+    end
+  end
+
+  // The offset also takes out the mean gain of the band limit (9.6 kbaud)
+  // or of the lag-one term (4.8 and 2.4 kbaud) on the preamble tail and sync
+  // word
+  localparam GAIN_WIDE_W = SUM_W + GAIN_SHIFT;
+  wire signed [GAIN_WIDE_W-1:0] gain_avg_wide = {
+    {(GAIN_WIDE_W - GAIN_AVG_W) {gain_avg_next_reg[GAIN_AVG_W-1]}}, gain_avg_next_reg
+  };
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [GAIN_WIDE_W-1:0] gain_avg_whole = gain_avg_wide >>> (GAIN_SHIFT - 4);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [SUM_W-1:0] offset = narrow_reg ? FULL_SCALE_LOG_9K6 : FULL_SCALE_LOG_LAG;
+  reg signed [SUM_W-1:0] gain_term_reg;
+
+  always @(posedge clk) begin
+    if (stage[3]) begin
+      gain_term_reg <= gain_avg_whole[SUM_W-1:0] - offset + HALF;
     end
   end
 
@@ -331,7 +435,13 @@ module mtk_burst_det #(
     end
   end
 
-  assign row_next = {sq_next_reg, avg_next_reg};
+  generate
+    if (LAG != 0) begin : g_row_lag
+      assign row_next = {gain_avg_next_reg, q_reg, i_reg, sq_next_reg, avg_next_reg};
+    end else begin : g_row
+      assign row_next = {gain_avg_next_reg, sq_next_reg, avg_next_reg};
+    end
+  endgenerate
 
   // ==========================================================================
   // Outputs, held until the next result

@@ -363,16 +363,22 @@ module mtk_ds_top #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [`MTK_RSSI_W-1:0]           burst_rssi;
 
-  // The spread burst lies below the noise within the band, so the RSSI
-  // offset takes out the band limit's gain on the channel at 10 dB Eb/N0
-  // (+1.35 dB, mostly its 16.7 kHz noise bandwidth against 12 kHz) in place
-  // of its gain on a narrowband preamble.
-  localparam RSSI_OFFSET = 19611;
+  // The RSSI offset takes out the band limit's gain halfway between noise
+  // (+1.44 dB, its 16.7 kHz noise bandwidth against 12 kHz) and the spread
+  // signal (+0.61 dB), because the burst lies below the noise within the
+  // band at low Eb/N0 and above it at high Eb/N0. The long averages hold
+  // the spread of the reading on noise near 0.2 dB.
+  localparam RSSI_OFFSET = 19526;
+  localparam RSSI_LEAK_SHIFT = 10;
+  localparam RSSI_GAIN_SHIFT = 8;
 
   mtk_burst_det #(
       .NUM_CHANNELS(N),
       .TAG_W       (TAG_W),
-      .OFFSET_9K6  (RSSI_OFFSET)
+      .OFFSET_9K6  (RSSI_OFFSET),
+      .LEAK_SHIFT  (RSSI_LEAK_SHIFT),
+      .GAIN_SHIFT  (RSSI_GAIN_SHIFT),
+      .LAG         (0)
   ) u_burst_det (
       .clk        (clk),
       .rst_n      (rst_n),

@@ -17,6 +17,10 @@ module tb_burst_det #(
   localparam real AGC_TARGET = 256.0;
   localparam real CIC_GAIN = 0.25;
   localparam int BAND_GAIN_LOG = 179;
+  localparam int LAG_GAIN_LOG = 1357;
+  localparam int LAG_WEIGHT = 3;
+  localparam int AVG_W = 27;
+  localparam int GAIN_SHIFT = 5;
   localparam int LINE_MAX = 511;
 
   // ==========================================================================
@@ -69,6 +73,11 @@ module tb_burst_det #(
   int open_clears = 0;
   longint cycle = 0;
 
+  // RSSI results of the DUT summed as powers while measure_on is set
+  bit measure_on = 1'b0;
+  real measured_sum[NUM_CHANNELS];
+  int measured_count[NUM_CHANNELS];
+
   function automatic void fail(int ch, string what);
     errors++;
     if (errors <= 40) begin
@@ -85,6 +94,7 @@ module tb_burst_det #(
   int rssi_offset;
   int rssi_offset_9k6;
   real band_gain;
+  real lag_gain;
 
   function automatic int round_real(real value);
     return $rtoi($floor(value + 0.5));
@@ -106,6 +116,7 @@ module tb_burst_det #(
     rssi_offset = round_real(2560.0 * $log10(4.0 * 2.0 * FULL_SCALE * FULL_SCALE));
     rssi_offset_9k6 = rssi_offset + BAND_GAIN_LOG;
     band_gain = $pow(10.0, $itor(BAND_GAIN_LOG) / 2560.0);
+    lag_gain = $pow(10.0, $itor(LAG_GAIN_LOG) / 2560.0);
   endfunction
 
   function automatic bit narrow_rate(bit [`MTK_RATE_W-1:0] rate);
@@ -132,26 +143,38 @@ module tb_burst_det #(
   // ==========================================================================
   // Exact model of the average, RSSI and squelch
   // ==========================================================================
-  longint model_avg [NUM_CHANNELS];
-  bit     model_sq  [NUM_CHANNELS];
+  longint model_avg       [NUM_CHANNELS];
+  bit     model_sq        [NUM_CHANNELS];
+  int     model_previous_i[NUM_CHANNELS];
+  int     model_previous_q[NUM_CHANNELS];
+  int     model_gain_avg  [NUM_CHANNELS];
 
   // Model results of the last sample sent
   int     last_rssi;
   bit     last_sq;
   real    exact_db;
 
-  function automatic int model_rssi(longint average, int code, bit [`MTK_RATE_W-1:0] rate);
+  // Gain of the AGC in 1/16 dB, rounded
+  function automatic int gain_sixteenth(int code);
+    int exponent;
+    int gain;
+    exponent = code >> 3;
+    gain = 1541 * (exponent / 2 + 2) - gain_log[exponent%2][code%8];
+    return (gain + 8) >>> 4;
+  endfunction
+
+  // The gain term is the average of gain_sixteenth() with GAIN_SHIFT fraction
+  // bits, in 1/256 dB
+  function automatic int model_rssi(longint average, int gain_avg, bit [`MTK_RATE_W-1:0] rate);
     int e;
     int k;
-    int exponent;
     int sum;
     if (average == 0) return -128;
     e = 0;
-    for (int b = 0; b < 25; b++) if (average[b]) e = b;
+    for (int b = 0; b < AVG_W; b++) if (average[b]) e = b;
     k = int'(((average << 4) >> e) & 15);
-    exponent = code >> 3;
-    sum = 771 * e + mant_log[k] - gain_log[exponent%2][code%8] + 1541 * (exponent / 2 + 2)
-          - (narrow_rate(rate) ? rssi_offset_9k6 : rssi_offset);
+    sum = 771 * e + mant_log[k] + (gain_avg >>> (GAIN_SHIFT - 4)) -
+        (narrow_rate(rate) ? rssi_offset_9k6 : rssi_offset + LAG_GAIN_LOG);
     sum = int'($floor(($itor(sum) + 128.0) / 256.0));
     if (sum > 127) sum = 127;
     if (sum < -128) sum = -128;
@@ -175,20 +198,36 @@ module tb_burst_det #(
     bit sq;
     bit [`MTK_RATE_W-1:0] rate;
     real band;
+    int gain_now;
+    int gain_avg;
     expect_t entry;
     open_level = -int'(tag[`MTK_TAG_SQ_LEVEL]);
     rate = tag[`MTK_TAG_RATE];
-    band = narrow_rate(rate) ? band_gain : 1.0;
-    power = longint'(i) * i + longint'(q) * q;
+    band = narrow_rate(rate) ? band_gain : lag_gain;
+    gain_now = gain_sixteenth(code);
     if (tag[`MTK_TAG_CLR]) begin
-      rssi = model_rssi(power, code, rate);
+      model_previous_i[ch] = 0;
+      model_previous_q[ch] = 0;
+    end
+    power = longint'(i) * i + longint'(q) * q;
+    if (!narrow_rate(rate)) begin
+      power += LAG_WEIGHT * (longint'(i) * model_previous_i[ch] + longint'(q) * model_previous_q[ch]);
+    end
+    if (tag[`MTK_TAG_CLR]) begin
+      rssi = model_rssi((power > 0) ? power : 0, gain_now << GAIN_SHIFT, rate);
       if (model_sq[ch] && rssi > open_level - 3 && rssi < open_level) open_clears++;
       model_avg[ch] = 0;
-      model_sq[ch]  = 1'b0;
+      model_sq[ch] = 1'b0;
+      gain_avg = gain_now << GAIN_SHIFT;
+    end else begin
+      gain_avg = model_gain_avg[ch] + gain_now - (model_gain_avg[ch] >>> GAIN_SHIFT);
     end
     average = model_avg[ch] + power - (model_avg[ch] >> 6);
-    if (average >= (longint'(1) << 25)) fail(ch, $sformatf("average %0d past 25 bits", average));
-    rssi = model_rssi(average, code, rate);
+    if (average < 0) average = 0;
+    if (average >= (longint'(1) << AVG_W)) begin
+      fail(ch, $sformatf("average %0d past %0d bits", average, AVG_W));
+    end
+    rssi = model_rssi(average, gain_avg, rate);
     sq   = model_sq[ch] ? (rssi > open_level - 3) : (rssi >= open_level);
     if (sq && !model_sq[ch]) opens++;
     if (!sq && model_sq[ch]) closes++;
@@ -204,6 +243,9 @@ module tb_burst_det #(
     );
     model_avg[ch] = average;
     model_sq[ch] = sq;
+    model_gain_avg[ch] = gain_avg;
+    model_previous_i[ch] = i;
+    model_previous_q[ch] = q;
     last_rssi = rssi;
     last_sq = sq;
     entry.ch = ch;
@@ -237,6 +279,10 @@ module tb_burst_det #(
         if ($signed(m_rssi) != entry.rssi || m_sq != entry.sq) begin
           fail(entry.ch, $sformatf(
                "RSSI %0d SQ %0d, model %0d %0d", $signed(m_rssi), m_sq, entry.rssi, entry.sq));
+        end
+        if (measure_on) begin
+          measured_sum[entry.ch] += $pow(10.0, $itor($signed(m_rssi)) / 10.0);
+          measured_count[entry.ch]++;
         end
       end
     end
@@ -330,6 +376,7 @@ module tb_burst_det #(
     amplitude = FULL_SCALE * $sqrt(2.0) * $pow(10.0, level_db[ch] / 20.0) * code_gain(code_of[ch]) *
         CIC_GAIN;
     if (narrow_rate(source.rate[ch])) amplitude *= $sqrt(band_gain);
+    else amplitude *= $sqrt(lag_gain / (1.0 + LAG_WEIGHT * $cos(step[ch])));
     i = clamp_line(amplitude * $cos(phase[ch]));
     q = clamp_line(amplitude * $sin(phase[ch]));
     phase[ch] += step[ch];
@@ -420,6 +467,87 @@ module tb_burst_det #(
   endtask
 
   // ==========================================================================
+  // Scenario: white input noise at 4.8 and 2.4 kbaud
+  // ==========================================================================
+  // The input noise of each channel runs through the decimator's weights, so
+  // z carries the noise outside the occupied band as in the receiver. RSSI
+  // must read the input noise within 1.25 Rs, averaged over the samples.
+  localparam real NOISE_TOLERANCE_DB = 0.75;
+  localparam int NOISE_SETTLE = 400;
+  localparam int NOISE_SAMPLES = 12000;
+
+  real noise_i[NUM_CHANNELS][$];
+  real noise_q[NUM_CHANNELS][$];
+
+  function automatic real gaussian();
+    real u1;
+    real u2;
+    u1 = ($itor($urandom_range(1000000)) + 1.0) / 1000002.0;
+    u2 = $itor($urandom_range(1000000)) / 1000001.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2);
+  endfunction
+
+  task automatic noise_sample(int ch, real sigma, bit clear);
+    bit [`MTK_TAG_W-1:0] tag;
+    int decimation;
+    real weight;
+    real sum_i;
+    real sum_q;
+    real scale;
+    tag = next_sample(ch, clear, 1 + ch % 2, 1'b0, 1'b0);
+    decimation = slot_source::decimation(source.rate[ch]);
+    repeat (decimation) begin
+      noise_i[ch].push_front(sigma * gaussian());
+      noise_q[ch].push_front(sigma * gaussian());
+    end
+    while (noise_i[ch].size() > 2 * decimation - 1) begin
+      void'(noise_i[ch].pop_back());
+      void'(noise_q[ch].pop_back());
+    end
+    sum_i = 0.0;
+    sum_q = 0.0;
+    foreach (noise_i[ch][k]) begin
+      weight = $itor((k < decimation) ? k + 1 : 2 * decimation - 1 - k) /
+          $itor(decimation * decimation);
+      sum_i += weight * noise_i[ch][k];
+      sum_q += weight * noise_q[ch][k];
+    end
+    scale = code_gain(code_of[ch]) * CIC_GAIN;
+    send(ch, tag, code_of[ch], clamp_line(sum_i * scale), clamp_line(sum_q * scale));
+  endtask
+
+  task automatic run_noise();
+    real total_db[NUM_CHANNELS];
+    real band_db;
+    int decimation;
+    real seen_db;
+    for (int ch = 0; ch < channels; ch++) begin
+      total_db[ch] = -60.0 + 50.0 * $itor($urandom_range(1000)) / 1000.0;
+      set_level(ch, total_db[ch]);
+      measured_sum[ch]   = 0.0;
+      measured_count[ch] = 0;
+    end
+    for (int n = 0; n < NOISE_SETTLE + NOISE_SAMPLES; n++) begin
+      measure_on = (n >= NOISE_SETTLE);
+      for (int ch = 0; ch < channels; ch++) begin
+        noise_sample(ch, FULL_SCALE * $pow(10.0, total_db[ch] / 20.0), n == 0);
+      end
+    end
+    repeat (LATENCY + 2) @(posedge clk);
+    measure_on = 1'b0;
+    for (int ch = 0; ch < channels; ch++) begin
+      decimation = slot_source::decimation(source.rate[ch]);
+      band_db = total_db[ch] + 10.0 * $log10(1.25 / (4.0 * $itor(decimation)));
+      seen_db = 10.0 * $log10(measured_sum[ch] / $itor(measured_count[ch]));
+      $display("channel %0d: rate %0d, noise %.2f dBFS in band, RSSI %.2f dBFS on average", ch,
+               source.rate[ch], band_db, seen_db);
+      if (seen_db - band_db > NOISE_TOLERANCE_DB || seen_db - band_db < -NOISE_TOLERANCE_DB) begin
+        fail(ch, $sformatf("RSSI %.2f dBFS on noise of %.2f dBFS in band", seen_db, band_db));
+      end
+    end
+  endtask
+
+  // ==========================================================================
   // Scenario: random samples, codes, levels and clears
   // ==========================================================================
   typedef enum {
@@ -483,8 +611,8 @@ module tb_burst_det #(
     endcase
     // A clear whose first reading falls inside the hysteresis of the level
     if (clear && $urandom_range(1) == 1) begin
-      level = -model_rssi(longint'(i) * i + longint'(q) * q, code, tag[`MTK_TAG_RATE]) - 1 -
-          $urandom_range(1);
+      level = -model_rssi(longint'(i) * i + longint'(q) * q, gain_sixteenth(code) << GAIN_SHIFT,
+                          tag[`MTK_TAG_RATE]) - 1 - $urandom_range(1);
       if (level >= 0 && level <= 255) begin
         sq_level[ch] = level;
         tag[`MTK_TAG_SQ_LEVEL] = level;
@@ -555,6 +683,7 @@ module tb_burst_det #(
       "directed": run_directed(first_db, second_db);
       "squelch": run_squelch();
       "model":   run_model();
+      "noise":   run_noise();
       default:   $fatal(1, "unknown scenario %s", scenario);
     endcase
     repeat (LATENCY + 2) @(posedge clk);
