@@ -1163,6 +1163,7 @@ N            LSB, 4 fraction bits, 20 bits    Average of the magnitude of y
 M            LSB, 4 fraction bits, signed     Lock metric
 LOCK         1 bit                            Lock state
 V            LSB^2, 8 fraction bits           EVM average
+R            LSB, 3 fraction bits, 19 bits    Reference of the EVM deviation
 n            0 to 511, saturating             Symbols since the last restart
 r            2^-16 turn, wraps                Slip reference
 P, Q         8 LSB, 2 fraction bits, signed,  Turn average of the folded
@@ -1223,19 +1224,35 @@ towards minus infinity.
    where a_i = round(2^24 atan(2^-i) / (2 pi)), which is 2097152, 1238021,
    654136, 332050, 166669, 83416, 41718, 20860, 10430, 5215, 2608 and 1304.
    phi is set to Z_12 modulo 2^24, and to 0 when x is 0.
-5. Averages. The first symbol after a restart leaves A, V and M at zero,
-   and the next one loads A and V directly. With
-   g = min(8, floor(log2(n))) for n >= 1:
+5. Averages. The first symbol after a restart leaves A, R, V and M at
+   zero, and the next one loads A, R and V directly. With
+   g = min(8, floor(log2(n))) for n >= 1 and the EVM sample
+
+       s = (abs(Re y) - floor(R_old))^2 + (Im y)^2,
+
+   where R_old is R before this symbol, the averages are updated as
 
        A <- A + (abs(Re y) - A) 2^-g,
-       V <- V + ((abs(Re y) - floor(A_old))^2 + (Im y)^2 - V) 2^-g,
-       M <- M + ((abs(Re y) - abs(Im y)) - M) / 16  (LOCK_ALPHA),
+       R <- R + (abs(Re y) - R) 2^-min(3, g),
+       V <- V + (s - V) 2^-g,
+       M <- M + ((abs(Re y) - abs(Im y)) - M) / 16  (LOCK_ALPHA).
 
-   where A_old is A before this symbol. The EVM sample of the loading symbol
-   (g = 0) is (Im y)^2 alone, because A_old is still zero and the sample
-   would otherwise hold the whole symbol power. The difference
-   abs(Re y) - floor(A_old) is limited to -65535 to 65535 and the sum of the
-   two squares to 2^32 - 1. Every symbol then sets n <- min(n + 1, 511).
+   The sample of the loading symbol (g = 0) is (Im y)^2 alone, because
+   R_old is still zero and the sample would otherwise hold the whole symbol
+   power. The difference abs(Re y) - floor(R_old) is limited to -65535 to
+   65535 and s to 2^32 - 1. From n = 8 on, a symbol with s > 8 V_old is an
+   outlier and leaves R and V unchanged (in the stored units the test is
+   32 s > V_old), while A and M are updated as usual. Every symbol then sets
+   n <- min(n + 1, 511).
+
+   The deviation is taken from R, which follows the level at the PLL within
+   about 8 symbols, because the level of the data symbols can differ from
+   that of the preamble by several percent. A deviation from A, which
+   averages the whole burst, would add the square of that step to every
+   data symbol of a short frame. The outlier test keeps a single disturbed
+   symbol out of V, such as one whose samples were blanked or whose strobe
+   came a quarter symbol off. On Gaussian noise it drops one symbol in
+   about 3000 (e^-8) and lowers V by 0.3 %.
 6. Lock. LOCK is set when M exceeds half of A (``LOCK_ON``) and cleared
    when M falls below a quarter of A (``LOCK_OFF``), with the updated M and
    A. In the stored units (A in 2^-8 LSB, M in 2^-4 LSB) the tests are
@@ -1278,10 +1295,31 @@ From a random phase with a frequency offset of up to 0.004 turn per symbol
 (38 Hz at 9.6 kbaud) and Es/N0 of 10 dB, LOCK is set within 40 symbols of
 the restart. The SNR estimate in tracking mode is within 1 dB of Es/N0 at
 10 and 20 dB after 1200 symbols. At the end of a short frame the averages
-have run over fewer symbols (g below 8), so the estimate is noisier. The
-start phase and the EVM sample of the loading symbol keep the power of the
-first symbols out of V, which would otherwise hold a short frame without
-noise near 20 dB.
+have run over fewer symbols (g below 8), so the estimate is noisier, and it
+reads low by the phase and level errors of the first symbols, while the
+loops settle. The start phase and the EVM sample of the loading symbol keep the
+power of the first symbols out of V, which would otherwise hold a short
+frame without noise near 20 dB. The noise of R raises V by about 3 %, so a
+long frame reads about 0.1 dB lower than with an exact reference.
+
+The model gives the header SNR errors below on delivered frames of 0 to 4
+bytes, with Ps from -40 to -20 dBFS and carrier and clock offsets spread
+over their ranges. Fewer frames are delivered at 4 dB, below the Eb/N0 of
+the acquisition target.
+
+=====  ======  =========  ==========  ==========  ==========  ============
+Rate   Es/N0   Frames     Mean (dB)   Low (dB)    High (dB)   Outside 3 dB
+=====  ======  =========  ==========  ==========  ==========  ============
+9.6    4       120        -0.60       -2.35       +1.05       0
+9.6    10      120        -0.76       -2.78       +0.81       0
+9.6    20      120        -0.88       -2.39       +0.71       0
+4.8    4       86         -0.58       -4.52       +1.41       3
+4.8    10      120        -0.70       -2.30       +0.60       0
+4.8    20      120        -0.96       -3.01       +0.42       1
+2.4    4       85         -0.60       -2.38       +1.14       0
+2.4    10      120        -0.72       -2.30       +0.96       0
+2.4    20      120        -1.05       -2.44       +0.61       0
+=====  ======  =========  ==========  ==========  ==========  ============
 
 7.2 Cycle slips
 ---------------

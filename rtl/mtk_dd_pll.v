@@ -52,6 +52,8 @@ module mtk_dd_pll #(
   localparam COUNT_W = 9;
   localparam SLIP_W = 16;
   localparam TURN_W = 16;
+  localparam REF_W = 19;
+  localparam REF_FRAC = 3;
 
   localparam ROW_PHASE_LSB = 0;
   localparam ROW_INTEG_LSB = ROW_PHASE_LSB + PHASE_W;
@@ -64,7 +66,8 @@ module mtk_dd_pll #(
   localparam ROW_SLIP_LSB = ROW_COUNT_LSB + COUNT_W;
   localparam ROW_TURN_RE_LSB = ROW_SLIP_LSB + SLIP_W;
   localparam ROW_TURN_IM_LSB = ROW_TURN_RE_LSB + TURN_W;
-  localparam ROW_GEN_LSB = ROW_TURN_IM_LSB + TURN_W;
+  localparam ROW_REF_LSB = ROW_TURN_IM_LSB + TURN_W;
+  localparam ROW_GEN_LSB = ROW_REF_LSB + REF_W;
   localparam ROW_W = ROW_GEN_LSB + `MTK_GEN_W;
 
   // Loop gains as left shifts of the scaled error into 2^-24 turn units
@@ -93,6 +96,9 @@ module mtk_dd_pll #(
   localparam LOCK_SHIFT = 4;
   localparam GEAR_MAX = 8;
   localparam MAG_GEAR_MAX = 4;
+  localparam [3:0] REF_GEAR_MAX = 4'd3;
+  localparam [3:0] OUTLIER_GEAR = 4'd3;
+  localparam OUTLIER_SHIFT = 5;
   localparam SLIP_LEAK_SHIFT = 5;
 
   // Turn average of the folded square: samples in units of 2^TURN_SCALE LSB,
@@ -183,6 +189,7 @@ module mtk_dd_pll #(
   reg [SLIP_W-1:0] slip_ref_reg;
   reg signed [TURN_W-1:0] turn_re_reg;
   reg signed [TURN_W-1:0] turn_im_reg;
+  reg [REF_W-1:0] ref_reg;
 
   always @(posedge clk) begin
     if (stage_reg[0]) begin
@@ -198,6 +205,7 @@ module mtk_dd_pll #(
         slip_ref_reg <= {SLIP_W{1'b0}};
         turn_re_reg  <= {TURN_W{1'b0}};
         turn_im_reg  <= {TURN_W{1'b0}};
+        ref_reg      <= {REF_W{1'b0}};
       end else begin
         phase_reg    <= row_rd_data[ROW_PHASE_LSB+:PHASE_W];
         integ_reg    <= row_rd_data[ROW_INTEG_LSB+:INTEG_W];
@@ -210,6 +218,7 @@ module mtk_dd_pll #(
         slip_ref_reg <= row_rd_data[ROW_SLIP_LSB+:SLIP_W];
         turn_re_reg  <= row_rd_data[ROW_TURN_RE_LSB+:TURN_W];
         turn_im_reg  <= row_rd_data[ROW_TURN_IM_LSB+:TURN_W];
+        ref_reg      <= row_rd_data[ROW_REF_LSB+:REF_W];
       end
     end
   end
@@ -495,16 +504,37 @@ module mtk_dd_pll #(
   wire signed [METRIC_W-1:0] metric_next = start ? metric_reg : metric_sum[METRIC_W-1:0];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // EVM samples against the stored amplitude. The symbol that loads the
-  // averages has no amplitude to compare with, so its sample is Im y alone.
-  wire signed [MULT_W:0] amp_dev = $signed(
+  // EVM samples against the reference R. The symbol that loads the
+  // averages has no reference to compare with, so its sample is Im y alone.
+  wire signed [MULT_W:0] deviation = $signed(
       {2'b00, abs_re}
   ) - $signed(
-      {1'b0, amp_reg[AMP_W-1:AMP_FRAC]}
+      {2'b00, ref_reg[REF_W-1:REF_FRAC]}
   );
   assign evm_re = (gear == 4'd0) ? {MULT_W{1'b0}} :
-                  (amp_dev > 65535) ? 17'sd65535 : (amp_dev < -65535) ? -17'sd65535 :
-                  amp_dev[MULT_W-1:0];
+                  (deviation > 65535) ? 17'sd65535 : (deviation < -65535) ? -17'sd65535 :
+                  deviation[MULT_W-1:0];
+
+  // Reference R, the same average as A with its gear limited to 3
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [REF_W:0] ref_step = $signed(
+      {1'b0, abs_re, {REF_FRAC{1'b0}}}
+  ) - $signed(
+      {1'b0, ref_reg}
+  );
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [3:0] ref_gear = (gear > REF_GEAR_MAX) ? REF_GEAR_MAX : gear;
+  reg signed [REF_W:0] ref_shift_reg;
+
+  always @(posedge clk) begin
+    if (stage_reg[6]) begin
+      ref_shift_reg <= start ? $signed({(REF_W + 1) {1'b0}}) : (ref_step >>> ref_gear);
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [REF_W:0] ref_sum = $signed({1'b0, ref_reg}) + ref_shift_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
   // Im y is taken from the rounding, a cycle before it is registered, so
   // that the squares are issued in stage 7.
   assign evm_im = {rot_sat[SYM_W-1], rot_sat};
@@ -529,6 +559,7 @@ module mtk_dd_pll #(
   reg bit_reg;
   reg [`MTK_SOFT_W-1:0] soft_reg;
   reg [AMP_W-1:0] amp_next_reg;
+  reg [REF_W-1:0] ref_next_reg;
   reg signed [METRIC_W-1:0] metric_next_reg;
   reg [COUNT_W-1:0] count_next_reg;
   reg [3:0] gear_reg;
@@ -548,6 +579,7 @@ module mtk_dd_pll #(
     if (stage_reg[7]) begin
       soft_reg        <= soft_next;
       amp_next_reg    <= amp_next;
+      ref_next_reg    <= ref_sum[REF_W-1:0];
       metric_next_reg <= metric_next;
       count_next_reg  <= count_next;
       gear_reg        <= gear;
@@ -831,6 +863,21 @@ module mtk_dd_pll #(
   wire [SUM_W-1:0] square_sum = {square_sum_high, square_low_reg[SPLIT_W-1:0]};
   wire [31:0] square = (|square_sum[SUM_W-1:32]) ? 32'hFFFF_FFFF : square_sum[31:0];
 
+  // Outlier test, square > 8 V with V in its 8 fraction bits. From the
+  // eighth symbol on, an outlier leaves V and R as they were.
+  reg [31:0] square_reg;
+  reg outlier_reg;
+
+  always @(posedge clk) begin
+    if (stage_reg[9]) begin
+      square_reg <= square;
+    end
+    if (stage_reg[10]) begin
+      outlier_reg <= (gear_reg >= OUTLIER_GEAR) &&
+                     ({{(EVM_W - OUTLIER_SHIFT - 32) {1'b0}}, square_reg} > evm_reg[EVM_W-1:OUTLIER_SHIFT]);
+    end
+  end
+
   // The average evm + ((square * 2^8 - evm) >>> g) is formed as
   // evm - ceil(evm / 2^g) + square * 2^(8 - g), which is exact because g
   // never exceeds the eight fraction bits. The negated ceiling is the
@@ -866,7 +913,7 @@ module mtk_dd_pll #(
 
   always @(posedge clk) begin
     if (stage_reg[11]) begin
-      evm_next_reg <= start_reg ? evm_reg : {evm_high, evm_low_reg[SPLIT_W-1:0]};
+      evm_next_reg <= (start_reg || outlier_reg) ? evm_reg : {evm_high, evm_low_reg[SPLIT_W-1:0]};
     end
   end
 
@@ -981,6 +1028,7 @@ module mtk_dd_pll #(
   assign row_wr_data[ROW_SLIP_LSB+:SLIP_W]     = slip_ref_next;
   assign row_wr_data[ROW_TURN_RE_LSB+:TURN_W]  = turn_re_next_reg;
   assign row_wr_data[ROW_TURN_IM_LSB+:TURN_W]  = turn_im_next_reg;
+  assign row_wr_data[ROW_REF_LSB+:REF_W]       = outlier_reg ? ref_reg : ref_next_reg;
   assign row_wr_data[ROW_GEN_LSB+:`MTK_GEN_W]  = tag_reg[`MTK_TAG_GEN];
 
   // ==========================================================================

@@ -22,7 +22,12 @@ module mtk_dd_pll_checker #(
     input wire [`MTK_FREQ_W-1:0] m_freq,
     input wire                   row_wr_en,
     input wire signed [    15:0] turn_re_next,
-    input wire signed [    15:0] turn_im_next
+    input wire signed [    15:0] turn_im_next,
+    input wire                   outlier,
+    input wire        [    39:0] evm_old,
+    input wire        [    39:0] evm_next,
+    input wire        [    18:0] ref_old,
+    input wire        [    18:0] ref_next
 );
 
   localparam LATENCY = 16;
@@ -127,6 +132,18 @@ module mtk_dd_pll_checker #(
   assert property (p_turn_range)
   else $error("mtk_dd_pll: turn average out of range at %0t", $time);
 
+  // An outlier symbol leaves the EVM average and its reference
+  property p_outlier_held;
+    @(posedge clk) disable iff (!rst_n) row_wr_en && outlier |->
+      (evm_next == evm_old) && (ref_next == ref_old);
+  endproperty
+  a_outlier_held :
+  assert property (p_outlier_held)
+  else $error("mtk_dd_pll: outlier symbol changed V or R at %0t", $time);
+
+  c_outlier :
+  cover property (@(posedge clk) disable iff (!rst_n) row_wr_en && outlier);
+
 endmodule
 
 bind mtk_dd_pll mtk_dd_pll_checker #(
@@ -148,5 +165,10 @@ bind mtk_dd_pll mtk_dd_pll_checker #(
     .m_freq   (m_freq),
     .row_wr_en(row_wr_en),
     .turn_re_next(turn_re_next_reg),
-    .turn_im_next(turn_im_next_reg)
+    .turn_im_next(turn_im_next_reg),
+    .outlier  (outlier_reg),
+    .evm_old  (evm_reg),
+    .evm_next (evm_next_reg),
+    .ref_old  (ref_reg),
+    .ref_next (row_wr_data[ROW_REF_LSB+:REF_W])
 );

@@ -28,7 +28,7 @@ PARAMS = dict(
     blank_factor=16.0, blank_floor=4.0, blank_hold=2, agc_step_run=8, gain_max=351.0,
     freq_limit=6144.0, sq_level=60, sync_err=1, dot_run=8,
     search_timeout=128, frame_timeout=16, slip_window=32, lock_alpha=1 / 16, slip_alpha=1 / 4,
-    lock_on=0.5, lock_off=0.25, pll_integ_limit=2.0 * np.pi / 8,
+    lock_on=0.5, lock_off=0.25, pll_integ_limit=2.0 * np.pi / 8, evm_ref_g=3, evm_reject=8.0,
 )
 
 # Loop gains. FLL: fraction of the frequency error removed per 4-sps sample
@@ -108,12 +108,16 @@ NORMALISED = dict(
 # "turn" (the averaged squared symbol turns past a half cycle) or "both"
 # frame_aborts: a slip or a lost lock aborts the frame (False lets every
 # frame run to its end, to score slips against the true phase)
+# evm_reference: the EVM deviation is taken from the fast reference R, and a
+# symbol whose EVM sample exceeds evm_reject times V leaves V and R (False:
+# from A, every symbol kept)
 OPTIONS = dict(
     estimator="sliding", freq_preset=None, search_from_dots=True, inband_squelch=True,
     timing_preset=True, pll_normalised=True, sync_on_lock=False, fll_wide_rates=(),
     search_from_estimate=True, fll_acq="track", sliding=None, normalised=None,
     fll_scale=1.0, band_limit=True, event_delay=EVENT_DELAY, timeout_reacq="settle",
-    slip_detector="both", frame_aborts=True, settled_timeout=True,
+    slip_detector="both", frame_aborts=True, evm_reference=True,
+    settled_timeout=True,
 )
 
 # the acquisition before the estimator redesign
@@ -264,6 +268,7 @@ class Demodulator:
         self.magnitude = zeros()
         self.metric = zeros()
         self.evm = zeros()
+        self.reference = zeros()
         self.symbols = zeros(int)
         self.slip_ref = zeros()
         self.in_phase = zeros()
@@ -311,6 +316,7 @@ class Demodulator:
         for array in (self.pll_phase, self.pll_integ, self.amplitude, self.magnitude, self.metric,
                       self.evm, self.slip_ref, self.in_phase, self.quadrature):
             array[mask] = 0.0
+        self.reference[mask] = 0.0
         self.symbols[mask] = 0
         self.locked[mask] = False
 
@@ -688,8 +694,26 @@ class Demodulator:
         count = n if normalised else n + 1
         weight = np.where(start, 0.0, 2.0 ** -np.minimum(8, np.floor(np.log2(np.maximum(count, 1)))))
         amplitude = self.amplitude[index]
-        deviation = np.where(weight == 1.0, 0.0, np.abs(y.real) - np.floor(amplitude))
-        self.evm[index] += (deviation ** 2 + y.imag ** 2 - self.evm[index]) * weight
+        weight_evm = weight
+        if self.o["evm_reference"]:
+            # The deviation is taken from R, which settles within 8 symbols,
+            # because the level at the PLL can step by several percent while
+            # A still averages the preamble. A symbol far outside V updates
+            # neither V nor R, so that one bad symbol cannot hold the average
+            # of a short frame.
+            reference = self.reference[index]
+            deviation = np.where(weight == 1.0, 0.0, np.abs(y.real) - np.floor(reference))
+            sample = deviation ** 2 + y.imag ** 2
+            gear = np.floor(np.log2(np.maximum(count, 1)))
+            outlier = (gear >= 3) & (sample > p["evm_reject"] * self.evm[index])
+            weight_evm = np.where(outlier, 0.0, weight)
+            weight_reference = np.where(outlier | start, 0.0,
+                                        2.0 ** -np.minimum(p["evm_ref_g"], gear))
+            self.reference[index] += (np.abs(y.real) - reference) * weight_reference
+        else:
+            deviation = np.where(weight == 1.0, 0.0, np.abs(y.real) - np.floor(amplitude))
+            sample = deviation ** 2 + y.imag ** 2
+        self.evm[index] += (sample - self.evm[index]) * weight_evm
         self.amplitude[index] += (np.abs(y.real) - amplitude) * weight
         self.metric[index] += ((np.abs(y.real) - np.abs(y.imag) - self.metric[index])
                                * np.where(start, 0.0, p["lock_alpha"]))

@@ -146,6 +146,7 @@ module tb_dd_pll #(
   longint model_metric      [N];
   bit     model_lock        [N];
   longint model_evm         [N];
+  longint model_ref         [N];
   int     model_count       [N];
   longint model_slip_ref    [N];
   longint model_turn_re     [N];
@@ -241,9 +242,9 @@ module tb_dd_pll #(
     longint error;
     longint abs_re;
     longint abs_im;
-    longint amp_old;
     longint dev;
     longint square;
+    bit     outlier;
     int     gear;
     longint log_amp;
     longint log_evm;
@@ -270,6 +271,7 @@ module tb_dd_pll #(
       model_metric[ch] = 0;
       model_lock[ch] = 0;
       model_evm[ch] = 0;
+      model_ref[ch] = 0;
       model_count[ch] = 0;
       model_slip_ref[ch] = 0;
       model_turn_re[ch] = 0;
@@ -322,11 +324,16 @@ module tb_dd_pll #(
       model_phase[ch] = (model_phase[ch] + (error <<< (track ? 6 : 8)) +
                          model_integ[ch]) & 24'hFF_FFFF;
 
-      amp_old = model_amp[ch];
       model_amp[ch] = model_amp[ch] + (((abs_re <<< 8) - model_amp[ch]) >>> gear);
-      dev = (gear == 0) ? 0 : clamp(abs_re - (amp_old >>> 8), -65535, 65535);
+
+      // EVM sample against the reference R, skipped above 8 V
+      dev = (gear == 0) ? 0 : clamp(abs_re - (model_ref[ch] >>> 3), -65535, 65535);
       square = clamp(dev * dev + y_im * y_im, 0, 64'hFFFF_FFFF);
-      model_evm[ch] = model_evm[ch] + (((square <<< 8) - model_evm[ch]) >>> gear);
+      outlier = (gear >= 3) && (square * 32 > model_evm[ch]);
+      if (!outlier) begin
+        model_evm[ch] = model_evm[ch] + (((square <<< 8) - model_evm[ch]) >>> gear);
+        model_ref[ch] = model_ref[ch] + (((abs_re <<< 3) - model_ref[ch]) >>> ((gear > 3) ? 3 : gear));
+      end
       model_metric[ch] = model_metric[ch] + ((((abs_re - abs_im) <<< 4) - model_metric[ch]) >>> 4);
     end
 
@@ -380,6 +387,7 @@ module tb_dd_pll #(
       model_metric[ch] = 0;
       model_lock[ch] = 0;
       model_evm[ch] = 0;
+      model_ref[ch] = 0;
       model_count[ch] = 0;
       model_slip_ref[ch] = 0;
       model_turn_re[ch] = 0;
@@ -733,6 +741,49 @@ module tb_dd_pll #(
   endtask
 
   // ==========================================================================
+  // Short frames with one blanked symbol and a level step
+  // ==========================================================================
+  // Each frame restarts the loop and lasts 64 symbols. One symbol between 8
+  // and 40 is zero, as after blanking, and the level rises by the given
+  // factor at symbol 40, where tracking starts. The SNR of the last symbol
+  // must be within 3 dB of Es/N0.
+  task automatic run_short(input real snr_db, input int frames, input real step);
+    real re;
+    real im;
+    int  expected;
+    int  blank;
+    int  low = 255;
+    int  high = 0;
+    expected = $rtoi(4.0 * snr_db + 0.5);
+    for (int f = 0; f < frames; f++) begin
+      blank = 8 + int'($urandom % 33);
+      for (int ch = 0; ch < N; ch++) new_scenario(ch, snr_db, 0.002);
+      for (int k = 0; k < 64; k++) begin
+        for (int ch = 0; ch < N; ch++) begin
+          if (k == 40) amp[ch] = amp[ch] * step;
+          next_symbol(ch, 1'b0, re, im);
+          if (k == blank) begin
+            re = 0.0;
+            im = 0.0;
+          end
+          send(ch, re, im, k == 0, k >= 40, 1'b0);
+          if (k == 63) begin
+            if (out_snr < low) low = out_snr;
+            if (out_snr > high) high = out_snr;
+            if (out_snr > expected + 12 || out_snr < expected - 12) begin
+              $error("seed %0d ch %0d frame %0d: SNR %0d quarter dB, expected %0d +- 12", seed,
+                     ch, f, out_snr, expected);
+              errors++;
+            end
+          end
+        end
+      end
+    end
+    $display("short frames: %0.1f dB, readings %0d..%0d quarter dB, expected %0d", snr_db, low,
+             high, expected);
+  endtask
+
+  // ==========================================================================
   // Settling symbols restart the loop in any mode
   // ==========================================================================
   task automatic run_settle(input int length);
@@ -867,12 +918,16 @@ module tb_dd_pll #(
   // ==========================================================================
   initial begin
     real snr_db;
+    real level_step;
     int  lock_bound;
+    int  frames;
     // The simulator seeds the generator; the first draw names the stream
     seed = $urandom;
     if (!$value$plusargs("mode=%s", mode)) mode = "lock";
     if (!$value$plusargs("snr_db=%f", snr_db)) snr_db = 10.0;
     if (!$value$plusargs("lock_bound=%d", lock_bound)) lock_bound = 40;
+    if (!$value$plusargs("frames=%d", frames)) frames = 50;
+    if (!$value$plusargs("level_step=%f", level_step)) level_step = 1.0;
     if (!$value$plusargs("amp_min=%f", amp_min)) amp_min = 2048.0;
     if (!$value$plusargs("amp_max=%f", amp_max)) amp_max = 4096.0;
     amp_log = $test$plusargs("amp_log");
@@ -895,6 +950,7 @@ module tb_dd_pll #(
       "step":   run_freq_step(400, 200, 0.04, 24);
       "invert": run_invert(3000);
       "snr":    run_snr(snr_db, 1200, 2000);
+      "short":  run_short(snr_db, frames, level_step);
       "reset":  run_reset();
       "settle": run_settle(1800);
       "level":  run_level_step(600);
