@@ -102,8 +102,8 @@ NORMALISED = dict(
 # event_delay: beats from a REACQ's symbol to the sample that carries it
 # timeout_reacq: a search timeout raises REACQ "always", or only after
 # "settle" (a search that saw SETTLE)
-# settled_timeout: a search that saw SETTLE ends R + 4 symbols after SETTLE
-# without a dotting run, or 18 symbols after its last dotting symbol
+# settled_timeout: a search that saw SETTLE ends 2R symbols after its last
+# SETTLE symbol and 18 symbols after its last dotting symbol, whichever is later
 # slip_detector: "phase" (loop phase against the integrator's prediction),
 # "turn" (the averaged squared symbol turns past a half cycle) or "both"
 # frame_aborts: a slip or a lost lock aborts the frame (False lets every
@@ -804,10 +804,11 @@ C1_SCALE = {1: 1.0, 2: 21 / 16, 4: 23 / 16}
 # Frame synchronizer, one channel
 # ----------------------------------------------------------------------------
 
-# A search that saw SETTLE waits SETTLED_MARGIN symbols beyond the dotting
-# run length R for the run to begin, and SYNC_SLACK symbols after the last
-# dotting symbol, the latest end of a sync word behind it (section 8.1).
-SETTLED_MARGIN = 4
+# A search that saw SETTLE waits SETTLED_RUNS times the dotting run length R
+# after SETTLE, which lets a decision error fall on any of the first R symbols,
+# and SYNC_SLACK symbols after the last dotting symbol, the latest end of a
+# sync word behind it (section 8.1).
+SETTLED_RUNS = 2
 SYNC_SLACK = 18
 
 
@@ -843,14 +844,14 @@ class FrameSync:
             self.settled = False
         if self.state == "search" and settle:
             self.settled = True
-            self.dotted = False
+            self.since_settle = 0
+        elif self.state == "search" and self.settled:
+            self.since_settle += 1
         if self.state != "search":
             return "timeout" if slip else None
         self.searched += 1
         if (dotting and self.o["search_from_dots"]) or restart:
             self.searched = 1
-        if dotting:
-            self.dotted = True
 
         errors = min(p["sync_err"], 3)
         window = self.history & 0xFFFF
@@ -871,11 +872,13 @@ class FrameSync:
             self.bad = 0
             self.timestamp = beat
             return "start"
-        limit = p["search_timeout"]
         if self.settled and self.o["settled_timeout"]:
             run = max(p["dot_run"], 4)
-            limit = 1 + (SYNC_SLACK if self.dotted else run + SETTLED_MARGIN)
-        if slip or self.searched >= limit:
+            recent_dots = self.dots & ((1 << SYNC_SLACK) - 1)
+            expired = self.since_settle >= SETTLED_RUNS * run and not recent_dots
+        else:
+            expired = self.searched >= p["search_timeout"]
+        if slip or expired:
             self.state = "idle"
             self.clear_history()
             if slip or self.settled or self.o["timeout_reacq"] == "always":
