@@ -68,7 +68,6 @@ module mtk_frame_sync #(
   localparam [STATE_W-1:0] ST_CRC = 3'd4;
 
   localparam [TIMER_W-1:0] TIMEOUT = SEARCH_TIMEOUT[TIMER_W-1:0];
-  localparam [TIMER_W-1:0] SLACK_TIMEOUT = 7'd18;
   localparam [LOST_W-1:0] LOST_LIMIT = 5'd16;
   localparam [7:0] MAX_LENGTH = `MTK_MAX_LEN;
 
@@ -82,6 +81,7 @@ module mtk_frame_sync #(
   localparam ROW_INDEX_LSB = ROW_COUNT_LSB + COUNT_W;
   localparam ROW_LENGTH_LSB = ROW_INDEX_LSB + LEN_W;
   localparam ROW_CRC_LSB = ROW_LENGTH_LSB + LEN_W;
+  // INV in a frame, owed REACQ outside one
   localparam ROW_INV_BIT = ROW_CRC_LSB + 16;
   localparam ROW_CLIP_BIT = ROW_INV_BIT + 1;
   localparam ROW_SETTLED_BIT = ROW_CLIP_BIT + 1;
@@ -234,7 +234,7 @@ module mtk_frame_sync #(
   reg  [        3:0] run_reg;
   reg  [ HIST_W-1:0] dots_reg;
   reg  [TIMER_W-1:0] timer_reg;
-  reg  [TIMER_W-1:0] settle_timer_reg;
+  reg  [TIMER_W-1:0] settle_limit_reg;
   reg  [ LOST_W-1:0] lost_reg;
   reg  [COUNT_W-1:0] count_reg;
   reg  [  LEN_W-1:0] index_reg;
@@ -251,10 +251,8 @@ module mtk_frame_sync #(
   // Newest eight decisions, a byte when a field ends here
   wire [        7:0] byte_raw = hist_next[7:0];
 
-  // SETTLE loads the timer with 15 - R, so a search that saw SETTLE and
-  // times out at 18 does so R + 4 symbols after SETTLE without a dotting run
-  wire [TIMER_W-1:0] settle_timer = (SETTLED_BOUNDS != 0) ?
-      {{(TIMER_W - 4) {1'b0}}, ~run_needed} : {{(TIMER_W - 1) {1'b0}}, 1'b1};
+  // Two dotting runs after SETTLE
+  wire [TIMER_W-1:0] settle_limit = {{(TIMER_W - 5) {1'b0}}, run_needed, 1'b0};
 
   always @(posedge clk) begin
     if (stage_reg[1]) begin
@@ -263,7 +261,7 @@ module mtk_frame_sync #(
       run_reg          <= run_next;
       dots_reg         <= dots_next[HIST_W-1:0];
       timer_reg        <= row_reg[ROW_TIMER_LSB+:TIMER_W];
-      settle_timer_reg <= settle_timer;
+      settle_limit_reg <= settle_limit;
       lost_reg         <= row_reg[ROW_LOST_LSB+:LOST_W];
       count_reg        <= row_reg[ROW_COUNT_LSB+:COUNT_W];
       index_reg        <= row_reg[ROW_INDEX_LSB+:LEN_W];
@@ -308,11 +306,15 @@ module mtk_frame_sync #(
   wire frame_abort = slip_abort || lost_abort || length_abort;
   wire frame_end = (state_reg == ST_CRC) && crc_done && !frame_abort;
   wire payload_byte = (state_reg == ST_PAYLOAD) && byte_done && !frame_abort;
-  // Settled bounds, off where a REACQ ends the search (Mintaka-DS)
-  wire [TIMER_W-1:0] timeout_limit = (SETTLED_BOUNDS != 0 && settled_reg) ? SLACK_TIMEOUT :
-      TIMEOUT;
+  // Settled bounds, off where a REACQ ends the search (Mintaka-DS). A settled
+  // search counts from its last SETTLE, and the dotting flags, which span the
+  // slack of 18 symbols, stand in for the count from its last dotting symbol.
+  wire settled_search = (SETTLED_BOUNDS != 0) && settled_reg;
+  wire settled_expired = (timer_reg >= settle_limit_reg) && !(|dots_reg);
+  wire timer_restart = (state_reg == ST_IDLE) || settle || (dotting_reg && !settled_search);
+  wire [TIMER_W-1:0] timer_count = (&timer_reg) ? timer_reg : timer_reg + 1'b1;
   wire search_timeout = (state_reg == ST_SEARCH) && !start && !search_restart &&
-      (timer_reg >= timeout_limit);
+      (settled_search ? settled_expired : (timer_reg >= TIMEOUT));
 
   // Only a search that saw SETTLE reacquires at its timeout. Any other leaves
   // the estimator in WAIT, and its REACQ, 8 beats late, could discard an
@@ -340,9 +342,7 @@ module mtk_frame_sync #(
     clip_next   = clip_reg || side_reg[`MTK_SIDE_CLIP];
     case (state_reg)
       ST_IDLE, ST_SEARCH: begin
-        timer_next = settle ? settle_timer_reg :
-            (state_reg == ST_IDLE || dotting_reg) ? {{(TIMER_W - 1) {1'b0}}, 1'b1} :
-            timer_reg + 1'b1;
+        timer_next = timer_restart ? {{(TIMER_W - 1) {1'b0}}, 1'b1} : timer_count;
         if (start) begin
           state_next = ST_LENGTH;
           count_next = {COUNT_W{1'b0}};
@@ -388,6 +388,8 @@ module mtk_frame_sync #(
   end
 
   wire busy_next = (state_next != ST_IDLE);
+  wire in_frame_next = (state_next == ST_LENGTH) || (state_next == ST_PAYLOAD) ||
+                       (state_next == ST_CRC);
 
   // ==========================================================================
   // Records, events and status
@@ -415,9 +417,18 @@ module mtk_frame_sync #(
                                       payload_byte ? `MTK_FR_BYTE :
                                       `MTK_FR_START;
 
-  wire reacq_event = frame_end || frame_abort || (search_timeout && settled_reg) ||
+  wire reacq_cause = frame_end || frame_abort || (search_timeout && settled_reg) ||
       (slip_reg && !clear && !restart_idle_reg);
   wire config_event = tag_reg[`MTK_TAG_CFGPEND] && !busy_next;
+
+  // Owed REACQ. While CFGPEND is set, a CONFIG in the event store outranks a
+  // REACQ and is dropped if the change is cancelled, so the REACQ is sent
+  // again at every symbol with CFGPEND low until the tag shows it applied.
+  wire reacq_owed = inv_reg && !in_frame;
+  wire reacq_retry = reacq_owed && !tag_reg[`MTK_TAG_CFGPEND] && !reacquire && !start;
+  wire owed_next = (reacq_owed && !reacquire && !start) ||
+      (reacq_cause && tag_reg[`MTK_TAG_CFGPEND]);
+  wire reacq_event = reacq_cause || reacq_retry;
   wire event_any = config_event || reacq_event || start;
   wire [`MTK_IDX_W-1:0] sample_index = tag_reg[`MTK_TAG_IDX];
   wire [`MTK_EVENT_TGT_W-1:0] event_index = sample_index[`MTK_EVENT_TGT_W-1:0];
@@ -483,7 +494,7 @@ module mtk_frame_sync #(
       row_wr_data_reg[ROW_INDEX_LSB+:LEN_W]    <= index_next;
       row_wr_data_reg[ROW_LENGTH_LSB+:LEN_W]   <= length_next;
       row_wr_data_reg[ROW_CRC_LSB+:16]         <= crc_next;
-      row_wr_data_reg[ROW_INV_BIT]             <= inv_next;
+      row_wr_data_reg[ROW_INV_BIT]             <= in_frame_next ? inv_next : owed_next;
       row_wr_data_reg[ROW_CLIP_BIT]            <= clip_next;
       row_wr_data_reg[ROW_SETTLED_BIT]         <= settled_next;
       row_wr_data_reg[ROW_GEN_LSB+:`MTK_GEN_W] <= tag_reg[`MTK_TAG_GEN];

@@ -481,7 +481,7 @@ module tb_frame_sync #(
   function automatic int settle_wait(int dot_run);
     int run;
     run = (dot_run < 4) ? 4 : dot_run;
-    return SETTLED_BOUNDS ? run + 4 : SEARCH_TIMEOUT;
+    return SETTLED_BOUNDS ? 2 * run : SEARCH_TIMEOUT;
   endfunction
 
   function automatic int dots_wait();
@@ -875,8 +875,8 @@ module tb_frame_sync #(
     clear_all();
   endtask
 
-  // Settled search: REACQ R + 4 symbols after SETTLE without a dotting run,
-  // and 18 symbols after the last dotting symbol without a sync word
+  // Settled search: REACQ 2R symbols after SETTLE without a dotting run, and
+  // 18 symbols after the last dotting symbol without a sync word
   task automatic test_settled_bounds();
     byte unsigned payload[];
     int sync_at;
@@ -926,6 +926,160 @@ module tb_frame_sync #(
     // the last symbol of the slack, where it is still found
     add_frame(2, payload, 1'b0, 1'b0, 3, 0, 2, sync_at);
     add_idle(2, 3, 1'b0);
+    run_streams();
+    clear_all();
+  endtask
+
+  // Settled search edges: the dotting run set exactly at the SETTLE bound,
+  // one symbol too late for it, and a sync word at the end of the slack
+  // against the same word with too many errors
+  task automatic test_settled_edges();
+    byte unsigned payload[];
+    int sync_at;
+    int first;
+    int dot_run[N] = '{4, 8, 15, 8};
+    int wait_symbols;
+    random_payload(payload, 2);
+    for (int ch = 0; ch < N; ch++) begin
+      set_config(ch, dot_run[ch], 1);
+      add_idle(ch, 2 + ch, 1'b0);
+      for (int k = 0; k < 3; k++) begin
+        sym_t s = idle_symbol(1'b1, 1'b1);
+        s.settle = 1'b1;
+        s.busy   = 1;
+        stream[ch].push_back(s);
+      end
+    end
+
+    // channels 0 to 2: the first preamble bit repeats the last settling one
+    // and bit R - 1 is wrong, so the run reaches R at the timeout symbol
+    for (int ch = 0; ch < 3; ch++) begin
+      first = stream[ch].size();
+      add_frame(ch, payload, 1'b0, 1'b0, 2, 0, 0, sync_at);
+      stream[ch][first+dot_run[ch]-1].data = !stream[ch][first+dot_run[ch]-1].data;
+      add_idle(ch, 3, 1'b0);
+    end
+
+    // channel 3: the run reaches R one symbol after the timeout
+    wait_symbols = settle_wait(dot_run[3]);
+    for (int k = 1; k <= wait_symbols; k++) begin
+      sym_t s = idle_symbol((k <= dot_run[3] + 2) ? 1'b1 : ((k - dot_run[3]) % 2 == 0), 1'b0);
+      s.busy    = (k < wait_symbols) ? 1 : 0;
+      s.ev_code = (k < wait_symbols) ? NONE : `MTK_EV_REACQ;
+      stream[3].push_back(s);
+    end
+    add_idle(3, 3, 1'b0);
+    run_streams();
+    clear_all();
+
+    // channel 0: last two preamble bits wrong, sync found where the search
+    // would time out; channel 1: the same with two sync errors, REACQ there
+    for (int ch = 0; ch < 2; ch++) begin
+      set_config(ch, 8, 1);
+      add_idle(ch, 2 + ch, 1'b0);
+      for (int k = 0; k < 3; k++) begin
+        sym_t s = idle_symbol(1'b0, 1'b1);
+        s.settle = 1'b1;
+        s.busy   = 1;
+        stream[ch].push_back(s);
+      end
+      first = stream[ch].size();
+      add_frame(ch, payload, 1'b0, 1'b0, 2, 2 * ch, 2, sync_at);
+      if (ch == 1) begin
+        stream[ch] = stream[ch][0:sync_at];
+        for (int k = first; k <= sync_at; k++) begin
+          stream[ch][k].rec_op  = NONE;
+          stream[ch][k].ev_code = (k < sync_at) ? NONE : `MTK_EV_REACQ;
+          stream[ch][k].busy    = (k < sync_at) ? 1 : 0;
+        end
+        for (int k = 0; k < 3; k++) begin
+          sym_t s = idle_symbol(stream[ch][sync_at].data, 1'b0);
+          s.busy = 0;
+          stream[ch].push_back(s);
+        end
+      end
+      add_idle(ch, 3, 1'b0);
+    end
+    run_streams();
+    clear_all();
+  endtask
+
+  // A REACQ that meets a pending change is sent again once the change is
+  // cancelled, until the tag carries it, and is dropped by the clear of a
+  // change that takes effect
+  task automatic test_owed_reacq();
+    byte unsigned payload[];
+    int sync_at;
+    int body_end;
+    int wait_symbols;
+    for (int ch = 0; ch < N; ch++) set_config(ch, 8, 1);
+    random_payload(payload, 2);
+    wait_symbols = settle_wait(8);
+
+    // channels 0 and 2: settled search timing out with a change pending
+    for (int ch = 0; ch < N; ch += 2) begin
+      add_idle(ch, 2 + ch, 1'b0);
+      for (int k = 0; k < 3; k++) begin
+        sym_t s = idle_symbol(1'b0, 1'b0);
+        s.settle = 1'b1;
+        s.busy   = 1;
+        stream[ch].push_back(s);
+      end
+      for (int k = 1; k <= wait_symbols; k++) begin
+        sym_t s = idle_symbol(k % 3 == 1, 1'b0);
+        s.busy    = (k < wait_symbols) ? 1 : 0;
+        s.cfgpend = (k == wait_symbols);
+        s.ev_code = (k < wait_symbols) ? NONE : `MTK_EV_CONFIG;
+        stream[ch].push_back(s);
+      end
+    end
+
+    // channel 0: the change is cancelled, REACQ until the tag carries it
+    for (int k = 0; k < 6; k++) begin
+      sym_t s = idle_symbol(1'b0, 1'b0);
+      s.busy    = 0;
+      s.reacq   = (k == 3);
+      s.ev_code = (k < 3) ? `MTK_EV_REACQ : NONE;
+      stream[0].push_back(s);
+    end
+
+    // channel 2: the change takes effect with a discard clear
+    begin
+      sym_t s = idle_symbol(1'b0, 1'b0);
+      s.cfgpend = 1'b1;
+      s.busy    = 0;
+      s.ev_code = `MTK_EV_CONFIG;
+      stream[2].push_back(s);
+      s = idle_symbol(1'b0, 1'b0);
+      s.clr      = 1'b1;
+      s.discard  = 1'b1;
+      s.gen_step = 1'b1;
+      s.busy     = 0;
+      stream[2].push_back(s);
+    end
+    add_idle(2, 5, 1'b0);
+
+    // channels 1 and 3: a frame ends with a change pending, which is then
+    // cancelled, with the channel idle (1) or searching on the squelch (3)
+    for (int ch = 1; ch < N; ch += 2) begin
+      add_idle(ch, 2, 1'b0);
+      add_frame(ch, payload, 1'b0, 1'b0, 2, 0, 0, sync_at);
+      body_end = stream[ch].size() - 1;
+      stream[ch][body_end].cfgpend = 1'b1;
+      stream[ch][body_end].ev_code = `MTK_EV_CONFIG;
+      for (int k = 0; k < 6; k++) begin
+        sym_t s = idle_symbol(1'b0, ch == 3);
+        s.busy    = (ch == 3) ? 1 : 0;
+        s.cfgpend = (k == 0);
+        s.reacq   = (k == 4);
+        s.ev_code = (k == 0) ? ((ch == 3) ? NONE : `MTK_EV_CONFIG) :
+                    (k < 4) ? `MTK_EV_REACQ : NONE;
+        stream[ch].push_back(s);
+      end
+    end
+    add_idle(1, 3, 1'b0);
+    add_idle_searching(3, 130);
+    add_idle(3, 3, 1'b0);
     run_streams();
     clear_all();
   endtask
@@ -1313,6 +1467,8 @@ module tb_frame_sync #(
       "timeout_set": test_search_timeout();
       "reacq":       test_reacq_search();
       "settled":     test_settled_bounds();
+      "edges":       test_settled_edges();
+      "owed":        test_owed_reacq();
       "all": begin
         test_good();
         test_inverted();
@@ -1327,6 +1483,8 @@ module tb_frame_sync #(
         test_settle();
         test_race();
         test_settled_bounds();
+        test_settled_edges();
+        test_owed_reacq();
       end
       default: begin
         $error("unknown mode %s", mode);
