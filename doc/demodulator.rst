@@ -1478,50 +1478,62 @@ LENGTH    Length byte above 64
 A channel is idle, searching or in a frame. An idle channel starts to search
 at a symbol with the side SQ open, D(n) set or the side SETTLE set. A search
 ends at sync found, or at a search timeout, when the channel returns to
-idle. A search in which a symbol had SETTLE set is settled. The row keeps
-this as one bit, set with SETTLE and cleared when a search starts without
-it. The search timeout is the symbol listed below, counted from the last
-symbol that restarted the search timer. Every symbol with D(n) or SETTLE set
-restarts it, and so does the first symbol of a search.
+idle. A frame ends at END or ABORT. ``STATUS.BUSY`` is the state after the
+symbol, and is high unless the channel is idle. As in the PLL, a symbol
+whose tag GEN differs from the GEN stored with the row is processed from the
+reset state.
 
-=============  ====================  =========================
-Search         Last restart          Timeout
-=============  ====================  =========================
-Not settled    Start, D(n)           127 symbols later
-Settled        SETTLE                R + 4 symbols later
-Settled        D(n)                  18 symbols later
-=============  ====================  =========================
+A search in which a symbol had SETTLE set is settled. The row keeps this as
+one bit, set with SETTLE and cleared when a search starts without it. The
+search times out at the first symbol n that meets the condition listed
+below, where S is the last symbol of the search with SETTLE set and d the
+last symbol with D(n) set. A symbol with sync found or D(n) set never times
+out, so sync found at the symbol that would time out starts the frame and
+raises TRACK alone.
 
-The restarts keep the timeout out of a preamble that has formed a dotting
-run or brought a carrier estimate. Without the restart by SETTLE, a search
-that noise opened ahead of the burst could time out just after the
-estimate, and its REACQ would clear the frequency word halfway through the
-preamble.
+=============  ============================================================
+Search         Timeout at symbol n
+=============  ============================================================
+Not settled    127 symbols after the first symbol of the search or after d,
+               whichever is later
+Settled        n >= S + 2R and n >= d + 18
+=============  ============================================================
+
+Counting from the last D(n) and SETTLE keeps the timeout out of a preamble
+that has formed a dotting run or brought a carrier estimate. Without the
+count from SETTLE, a search that noise opened ahead of the burst could time
+out just after the estimate, and its REACQ would clear the frequency word
+halfway through the preamble.
 
 A settled search follows a carrier estimate, which the estimator keeps in
-IDLE until a clear or a REACQ (section 4.4.2). On a preamble, D(n) is set
-from the R-th symbol after SETTLE (the (R - 1)-th when the first symbol
-after SETTLE alternates with the last settling one), and a sync word ends at
-most 18 symbols after the last symbol with D(n) set (section 8.1), so
-neither bound ends a search that could still find a frame. The margin of
-4 symbols covers a decision error among the first symbols after the PLL
-restarts. An estimate taken on anything else, such as a burst under the
-squelch, a burst whose sync word is not found, the payload of a frame
-aborted at its length byte, or noise, is thus followed by a REACQ within
-R + 4 symbols after SETTLE, or 18 symbols after the dotting run that the
-burst brought. The estimator then restarts in WAIT, in time for the
-preamble of a burst that follows (section 8.5). The row holds both bounds
-in its search timer, which SETTLE sets to 15 - R and a symbol with D(n) to
-1, so that a settled search times out when the timer reaches 18.
+IDLE until a clear or a REACQ (section 4.4.2). On a preamble the run
+restarts at S + 1 at the latest, so D(n) is set by S + R. A decision error
+at S + j, for j from 1 to R, sets c = 1 at S + j and S + j + 1, and D(n) is
+then set at S + j + R. Errors among the first R symbols after S therefore
+delay D(n) to S + 2R at the latest, where it keeps the search alive. A sync
+word ends at most 18 symbols after the last symbol with D(n) set (section
+8.1). The settled bound thus loses a frame only when a decision error
+follows S + R and comes before D(n), which takes a second error after one
+among the first R symbols. An estimate taken on anything else, such as a
+burst under the squelch, a burst whose sync word is not found, the payload
+of a frame aborted at its length byte, or noise, is followed by a REACQ at
+S + 2R, or 18 symbols after the last dotting symbol that the burst brought
+when that is later. The estimator then restarts in WAIT, in time for the
+preamble of a burst that follows (section 8.5).
+
+The row keeps one search timer, which reads k at the k-th symbol after the
+symbol that last loaded it. It is loaded at the first symbol of a search, at
+every symbol with SETTLE set and, in a search that is not settled, at every
+symbol with D(n) set. A search that is not settled times out at k = 127. A
+settled search times out at k >= 2R when the flags D(n - 17) to D(n) are all
+clear, because the flags of section 8.1 span the 18 symbols after d.
 
 A search timeout raises REACQ only when the search is settled. Any other
 search ends quietly, because the estimator is then still in WAIT, the
 frequency word is zero and the timing loop runs at its nominal step, so a
 REACQ would restore nothing. It would only take 8 beats to arrive and could
 meet an estimate that lands in the meantime, which it would discard
-(section 4.4.2). A frame ends at END or ABORT. ``STATUS.BUSY`` is the state after the symbol,
-and is high unless the channel is idle. As in the PLL, a symbol whose tag GEN
-differs from the GEN stored with the row is processed from the reset state.
+(section 4.4.2).
 
 At most one event is sent per symbol, with ``ev_index`` = tag IDX and
 ``ev_gen`` = tag GEN. The events are listed below in order of priority.
@@ -1532,9 +1544,22 @@ Event      Condition
 CONFIG     Tag CFGPEND set and the channel idle after the symbol. It is sent
            at every such symbol until the change takes effect.
 REACQ      END, an abort other than CLEAR, the timeout of a settled search,
-           or ``s_slip`` high in any state
+           ``s_slip`` high in any state, or an owed REACQ
 TRACK      Sync found
 =========  ====================================================================
+
+A REACQ raised at a symbol whose tag has CFGPEND set is owed. CONFIG
+outranks it at that symbol, and a CONFIG pending in the event store
+outranks a later REACQ (the architecture document, section 5). When a
+write cancels the change, that CONFIG is dropped without a clear, and the
+REACQ would be lost with it. An owed REACQ is therefore sent again at every
+symbol outside a frame with CFGPEND low and no sync found, until a symbol
+whose tag carries REACQ. Sync found and every clear also discharge it,
+because the frame raises its own REACQ at END or ABORT and a clear restarts
+every unit. The row keeps the owed REACQ in its INV bit, which only a frame
+uses. A REACQ sent again can apply twice, 4 beats apart at 9.6 kbaud, when
+its event reaches the store after the first has applied, which is harmless
+because the estimator is still in WAIT.
 
 The status (busy, ``s_lock``, side SQ, side RSSI and ``s_freq``) is written
 at every symbol. Records, events and status are written 4 clocks after the
@@ -1623,39 +1648,36 @@ after its last restart.
 Case               Rate  Delivered  Lowest    Without     Lowest SNR
                          (%)        SNR (dB)  bounds (%)  (dB)
 =================  ====  =========  ========  ==========  ===========
-Sync word 0x22DB   9.6   100.0      17.6      51.0        2.6
-Sync word 0x22DB   4.8   100.0      17.4      29.5        3.4
-Sync word 0x22DB   2.4   100.0      13.2      14.5        3.8
-Length 0xA0        9.6   100.0      11.0      94.5        6.6
-Length 0xA0        4.8   99.5       11.9      43.0        0.0
-Length 0xA0        2.4   99.5       16.3      46.5        1.4
-Under the squelch  9.6   100.0      22.4      66.5        0.9
-Under the squelch  4.8   100.0      22.1      55.0        1.6
-Under the squelch  2.4   100.0      16.8      42.0        0.3
-Two sync errors    9.6   94.0       28.0      54.5        1.3
-Two sync errors    4.8   100.0      26.0      30.0        2.1
-Two sync errors    2.4   100.0      22.1      12.0        2.9
-Delivered frame    9.6   100.0      23.6      100.0       23.6
-Delivered frame    4.8   100.0      23.3      100.0       23.3
-Delivered frame    2.4   100.0      21.7      100.0       21.7
-None               9.6   92.0       15.9      92.0        15.9
-None               4.8   100.0      29.5      100.0       29.5
-None               2.4   100.0      23.5      100.0       23.5
+Sync word 0x22DB   9.6   100.0      17.5      51.0        6.8
+Sync word 0x22DB   4.8   100.0      17.6      30.0        9.2
+Sync word 0x22DB   2.4   99.0       17.9      16.0        6.4
+Length 0xA0        9.6   99.5       11.1      95.0        11.1
+Length 0xA0        4.8   99.0       17.6      47.0        1.3
+Length 0xA0        2.4   99.0       17.6      38.5        2.8
+Under the squelch  9.6   100.0      22.7      59.5        2.8
+Under the squelch  4.8   100.0      22.3      43.0        4.3
+Under the squelch  2.4   100.0      21.8      31.0        2.9
+Two sync errors    9.6   100.0      30.6      53.5        22.6
+Two sync errors    4.8   100.0      27.4      30.0        18.4
+Two sync errors    2.4   100.0      24.3      12.0        15.1
+Delivered frame    9.6   100.0      23.7      100.0       23.7
+Delivered frame    4.8   100.0      24.3      100.0       24.3
+Delivered frame    2.4   100.0      24.3      100.0       24.3
+None               9.6   100.0      29.7      100.0       29.7
+None               4.8   100.0      30.1      100.0       30.1
+None               2.4   100.0      23.9      100.0       23.9
 =================  ====  =========  ========  ==========  ===========
 
-With the bounds, every case meets the target of 99 % except noise-free input
-at 9.6 kbaud. There a burst is lost as often after a first burst as alone,
-because its estimate can leave too late in the preamble for a dotting run,
-so that loss does not come from the first burst. After a length abort one
-pair in 200 is lost at 4.8 and at 2.4 kbaud. The
-acquisition of section 10.1 was measured again with the bounds on 500 bursts
-at 9.6 kbaud and 250 each at 4.8 and 2.4 kbaud. All were delivered, with lock
-times (median and 90th percentile) of 32 / 35, 31 / 34 and 31 / 35 symbols.
-The search timeout case of section 10.5, on 250 bursts, delivered 100.0 %
-with no estimate lost to a REACQ. The bounds only end searches earlier, so
-the false-start rates of section 8.4 still hold. On the noise of section
-10.3 the model made 6 frame starts and 1 carrier estimate in 1,200,000
-symbols with the bounds, as without them.
+With the bounds, every case meets the target of 99 %. At most 2 pairs in
+200 are lost behind a length abort or a false sync word. The acquisition of
+section 10.1 was measured again with the bounds on 500 bursts at 9.6 kbaud
+and 250 each at 4.8 and 2.4 kbaud. All were delivered, with lock times
+(median and 90th percentile) of 32 / 35, 30 / 33 and 31 / 34 symbols. The
+search timeout case of section 10.5, on 250 bursts, delivered 100.0 % with
+no estimate lost to a REACQ. The bounds only end searches earlier, so the
+false-start rates of section 8.4 still hold. On the noise of section 10.3
+the model made 6 frame starts and 1 carrier estimate in 1,200,000 symbols
+with the bounds, as without them.
 
 9 Parameters
 ============

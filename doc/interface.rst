@@ -636,12 +636,15 @@ of alternating decisions is seen or a carrier estimate is taken, until its
 frame ends or is aborted, or its search times out. Without a carrier
 estimate, the search times out when no sync word has been found within 128
 symbols of its start or of the last run of alternating decisions, so it
-cannot expire inside a preamble. After a carrier estimate, it times out
-DOT_RUN + 4 symbols after the estimate has settled (DOT_RUN taken as 4 below
-4) when no run of DOT_RUN alternating decisions has followed, and 18 symbols
-after the last such run when no sync word has followed. Such a timeout
-discards the estimate, so the next burst on the channel is acquired with an
-estimate of its own.
+cannot expire inside a preamble. After a carrier estimate, it times out at
+the first symbol that is at least 2 x DOT_RUN symbols after the estimate has
+settled (DOT_RUN taken as 4 below 4) and at least 18 symbols after the last
+symbol that ends a run of DOT_RUN alternating decisions, unless a frame
+starts or such a run ends at that symbol. Such a timeout discards the estimate, so the next burst
+on the channel is acquired with an estimate of its own. When the timeout, or
+the end of a frame, meets a pending change (section 9.2) that is then
+cancelled, the estimate is still discarded, within two symbols and 8 input
+beats of the cancellation, unless a frame starts first.
 
 A frame starts (sync found) at a symbol at which the sync word is found
 (``CFG.SYNC_ERR`` and ``CFG.DOT_RUN``), the squelch is open and no change of
