@@ -157,10 +157,10 @@ Arrays over 4,096 bits map to the SRAM macros of IHP SG13G2 through
 ``mtk_sram_1p`` and ``mtk_sram_2p``. Smaller arrays are flip-flops. A bank
 can lower this limit through the ``FLOP_LIMIT`` parameter of
 ``mtk_ctx_bank`` and ``mtk_sram_1p``. The burst bank sets it to 1,024 bits,
-because its 26-bit row would otherwise be 3,328 flip-flops with a 128-way
-read multiplexer at 128 channels. It is then placed in one 256 x 32 macro
-from 40 channels up. Every other bank keeps the default. The banks are
-listed below.
+because its 64-bit row would otherwise be up to 4,096 flip-flops with a read
+multiplexer as wide as the channel count. It is then placed in one macro
+from 17 channels up, a 256 x 64 macro at 128 channels. Every other bank
+keeps the default. The banks are listed below.
 
 ==========  ============================  ================================
 Bank        Owner                         Contents
@@ -169,9 +169,11 @@ entry       ``mtk_ctx_engine``            IDX, SIDX, DPHASE, tracking
                                           mode (section 11.4)
 event       ``mtk_ctx_engine``            Pending event and 4-bit target,
                                           in flip-flops (section 11.5)
-agc         ``mtk_agc``                   Gain, power, impulse reference,
-                                          blanking count
-burst       ``mtk_burst_det``             In-band power average, squelch
+agc         ``mtk_agc``                   Power estimate, low-beat or
+                                          stretch count and sum, blanking
+                                          hold, stretch flag
+burst       ``mtk_burst_det``             In-band power average, squelch,
+                                          previous sample, gain average
 nco         ``mtk_derotator``             Carrier phase, frequency word,
                                           FLL hold count
 decim       ``mtk_decimator``             CIC integrators and combs, clip
@@ -180,11 +182,16 @@ timing      ``mtk_fll_timing``            Timing phase and integrator,
                                           Farrow history, CLIP since the
                                           last output
 fll         ``mtk_fll_timing``            FLL error history (section 7)
+freq_est    ``mtk_freq_est``              Leaky sums, power and its slow
+                                          reference, count, state, step
 pll         ``mtk_dd_pll``                Phase, frequency integrator,
-                                          magnitude average, lock, EVM,
-                                          slip reference, turn averages
+                                          amplitude and magnitude
+                                          averages, lock, EVM average and
+                                          its reference, slip reference,
+                                          turn averages
 sync        ``mtk_frame_sync``            State, bit history, counters,
                                           length, CRC, partial byte,
+                                          polarity or owed REACQ,
                                           estimate flag of the search
 ==========  ============================  ================================
 
@@ -203,11 +210,11 @@ decim                       129           SRAM macros
 line                        640           Five 256 x 64 macros (two rows)
 timing                      206           SRAM macros
 fll history                 74            Two-port SRAM macros
-burst                       26            SRAM macro
-freq_est                    228           SRAM macros
-pll                         213           SRAM macros
+burst                       64            One 256 x 64 macro
+freq_est                    251           SRAM macros
+pll                         232           SRAM macros
 sync                        96            SRAM macros
-Total of the context        1,768
+Total of the context        1,848
 registers (``mtk_regs``)    111           Four 256 x 32 two-port macros
 ==========================  ============  ==================================
 
@@ -235,7 +242,10 @@ REACQ clears it and sets REACQ in the tag. CONFIG applies only when the
 slot configuration (section 9.4) still differs from ACT_ENABLE and ACT_RATE,
 in the sense of ``STATUS.CFG_PEND``. It then loads the written ENABLE and
 RATE and acts as a discard clear. Otherwise it is dropped at that beat, so a
-change that a later write cancelled never restarts the channel. The decision
+change that a later write cancelled never restarts the channel. A REACQ that
+merged with such a CONFIG is dropped with it, so the frame synchronizer
+keeps a REACQ raised while CFGPEND is set and sends it again once CFGPEND is
+low (algorithm document, section 8.3). The decision
 of the synchronizer on a sample is at most 84 clocks after issue, so with
 beats of one channel in consecutive slots its event is in the store before
 the beat at the target is issued.

@@ -59,8 +59,10 @@ The figures are counted as follows.
 * The modules that Mintaka-DS reuses are counted once, in their Mintaka-RX
   unit, over the tests of both blocks. Their Mintaka-DS parameter values
   (``USE_CIC`` = 0, ``BAND_EDGE`` = 0, ``HISTORY_COUNT`` = 1,
-  ``REACQ_IDLE`` = 1, ``DS_MAP`` = 1 and the wider tags) are reached by the
-  unit tests built with them and by the Mintaka-DS top-level tests.
+  ``REACQ_IDLE`` = 1 with ``SETTLED_BOUNDS`` = 0, ``LAG`` = 0 with
+  ``LEAK_SHIFT`` = 10 and ``GAIN_SHIFT`` = 8, ``DS_MAP`` = 1 and the wider
+  tags) are reached by the unit tests built with them and by the
+  Mintaka-DS top-level tests.
 * The files are summed into the units of the table below, which is also the
   order of the report.
 
@@ -162,7 +164,7 @@ result check                              ``crc_error``, ``bad_length``,
                                           ``slip_ramp``, ``header_clip``,
                                           ``header_inverted``,
                                           ``clean_all128``
-Mintaka-RX units           180    62      All, ``clear_at_commit_8ch``
+Mintaka-RX units           196    63      All, ``clear_at_commit_8ch``
                                           of the context engine now left
                                           out (section 5)
 Mintaka-DS top level, no   8      2       All, at 128 and 8 channels
@@ -303,9 +305,9 @@ File                       Points                    Reason
                            sample ``evm_re``         between -65535 and
                                                      +32768, because
                                                      \|Re y\| is at most 32768
-                                                     and the amplitude's
-                                                     integer part at most
-                                                     65535
+                                                     and the integer part of
+                                                     the EVM reference R at
+                                                     most 65535
 ``mtk_filter_coeffs.v``    Every ``default`` arm     The issue counter runs
                                                      from 0 to 13 and
                                                      restarts, so the lanes
@@ -403,7 +405,7 @@ Decision-feedback PLL      Both limits of the         PLL unit test with
                                                       both rails (I = Q) at a
                                                       45 degree carrier phase
 Decision-feedback PLL      Saturation of the EVM      None known. It needs an
-                           square                     amplitude average above
+                           square                     EVM reference R above
                                                       56,756, which its update
                                                       from \|Re y\| of at most
                                                       32,768 should rule out.

@@ -1692,13 +1692,16 @@ Parameter           Value            Meaning
                                      constant-envelope input
 ``AGC_FAST``        2^-3             Power average coefficient, attack
 ``AGC_SLOW``        2^-8             Power average coefficient, decay
-``AGC_DROP_RUN``    8                Low beats (16 x < P) that reload P
+``AGC_DROP_RUN``    8                Unblanked beats in a row with
+                                     16 x < P that reload P
 ``BLANK_FACTOR``    2^4              Impulse threshold over P
 ``BLANK_FLOOR``     4                Smallest P of the impulse threshold,
                                      -63 dBFS
-``BLANK_HOLD``      2                Neighbours blanked after an impulse
+``BLANK_HOLD``      2                Beats blanked after the last beat over
+                                     the threshold
 ``AGC_STEP_RUN``    8                Blanked beats in a row after which a
-                                     beat over the threshold is a step
+                                     beat over the threshold is a step that
+                                     loads P, acquisition mode only
 ``SQ_LEAK``         2^-6             In-band power average coefficient, per
                                      4-sps sample
 ``EST_LEAK``        2^-4             Carrier estimator sum coefficient, per
@@ -1707,6 +1710,10 @@ Parameter           Value            Meaning
 ``EST_POWER``       256              Smallest P of an estimate
 ``EST_HOLD``        16               Symbols without an estimate after P
                                      rises from below ``EST_POWER``
+``EST_RISE``        2                Largest P over its slow reference R
+                                     for an estimate. R has the coefficient
+                                     2^-6 per 4-sps sample
+                                     (``EST_REFERENCE_LEAK``)
 ``EST_COHERENCE``   9/16, 12/16      Smallest abs(C4) and abs(C16) over P,
                                      4.8 and 2.4 kbaud, and 9.6 kbaud
 ``EST_LINE``        4/16             Smallest abs(T) over P at 9.6 kbaud,
@@ -1738,26 +1745,30 @@ Parameter           Value            Meaning
 9.1 Context per channel
 -----------------------
 
-The acquisition of sections 3.4, 4.4, 7.1 and 8.3 and the CLIP OR of
-section 6.4 change the context rows listed below. The other rows keep their
-widths as built.
+The context rows that this algorithm defines are listed below with their
+fields in bits. The microarchitecture document, section 4, lists every bank
+of the design and the total per channel.
 
-==========================  ========  ========  ===============================
-Bank                        Before    After     Change
-==========================  ========  ========  ===============================
-agc                         62        61        Squelch state moves out, the
-                                                  guard bit becomes the
-                                                  stretch flag
-burst (new)                 n/a       26        In-band average B, squelch
-freq_est                    416       227       Leaky sums, no sample history
-pll                         160       213       Magnitude average N, count,
-                                                  turn averages P and Q
-sync                        95        96        Search saw SETTLE
-timing                      205       206       CLIP OR since the last output
-Total of all banks          1,904     1,794
-==========================  ========  ========  ===============================
+==========  =====  ============================================================
+Bank        Bits   Fields
+==========  =====  ============================================================
+agc         61     P (32), low-beat or stretch sum (23) and count (3), hold
+                   count (2), stretch flag (1)
+burst       64     B (27), squelch (1), previous sample z(n - 1) (20), A (16)
+freq_est    251    C1, C4, C16 and T (192), P (23), count (5), state (2),
+                   SOLVE and SETTLE step or h (5), guard (1), R (23)
+timing      206    Section 6.5
+pll         232    phi (24), F (22), A (24), N (20), M (21), LOCK (1), V (40),
+                   n (9), r (16), P and Q (32), R (19), GEN (4)
+sync        96     State (3), bit history (18), dotting run (4), dotting
+                   flags (18), search timer (7), lost count (5), bit
+                   count (4), byte index (7), length (7), CRC (16), INV or
+                   owed REACQ (1), CLIP OR (1), settled (1), GEN (4)
+==========  =====  ============================================================
 
-The side band gains the bit SETTLE (27 bits), and between the AGC and the
+The burst row is that of the default parameters of section 3.4.
+
+The side band is 27 bits wide with SETTLE, and between the AGC and the
 filter array its RSSI field carries the gain code G. The filter array hands
 four band-limited samples to the estimator and one of them to the burst
 detector (80 bits of wiring, no storage).
@@ -1873,9 +1884,9 @@ such bursts are listed below.
 ====  ===============  =================  =============  =============  =============
 Rate  Noise RSSI dBFS  Open on noise (%)  Bursts opened  Median symbol  Latest symbol
 ====  ===============  =================  =============  =============  =============
-9.6   -33              0.0775             100 of 100     1.2            5.0
-4.8   -30              0.0000             100 of 100     2.2            6.2
-2.4   -30              0.0000             100 of 100     4.1            10.1
+9.6   -33              0.0000             100 of 100     3.0            6.0
+4.8   -33              0.0000             100 of 100     3.2            7.8
+2.4   -33              0.0000             100 of 100     4.2            14.3
 ====  ===============  =================  =============  =============  =============
 
 10.4 Adjacent channels

@@ -723,10 +723,12 @@ The frame synchronizer of Mintaka-RX (its demodulation algorithm, section
 8) takes the decisions unchanged, with the dotting run of 8, one sync error
 and the frame timeout of 16 symbols. Its squelch input comes from the
 channel state (section 3.8), because a spread burst hardly raises the
-in-band power, and SETTLE is never set. Its search timeout is the TRACK
-timeout of 24 symbols. The sync word follows the preamble at most 2
-symbols after the last dotting run, so the timeout only ends a search that
-has lost the burst or never had one.
+in-band power, and SETTLE marks every PULL_IN symbol and the first TRACK
+symbol (section 3.5). Its search timeout is the TRACK timeout of 24 symbols,
+counted from the last of them or the last dotting run, and its settled
+search bounds are off, because ``SETTLED_BOUNDS`` follows ``REACQ_IDLE``. The sync word follows the
+preamble at most 2 symbols after the last dotting run, so the timeout only
+ends a search that has lost the burst or never had one.
 
 The synchronizer's own false-start rate on random decisions, 0.41 per
 100,000 symbols searched (its demodulation algorithm, section 8.4), applies

@@ -89,13 +89,16 @@ Module                  Parameter            Mintaka-DS value            What it
                                                                          scheduled. The RRC, its line bank,
                                                                          the lag outputs and the latency of
                                                                          18 stay
-``mtk_burst_det``       ``TAG_W``,           ``MTK_DS_TAG_W``, 19611     Tag width. Only RSSI is used. The
-                        ``OFFSET_9K6``                                   offset C of RATE 0 takes out the
-                                                                         band limit's gain on the channel
-                                                                         at 10 dB Eb/N0 (+1.35 dB against
-                                                                         12 kHz), which is mostly noise,
-                                                                         in place of its gain on the
-                                                                         narrowband preamble
+``mtk_burst_det``       ``TAG_W``,           ``MTK_DS_TAG_W``, 19526,    Tag width. Only RSSI is used. The
+                        ``OFFSET_9K6``,      10, 8, 0                    offset C of RATE 0 takes out the
+                        ``LEAK_SHIFT``,                                  band limit's gain halfway between
+                        ``GAIN_SHIFT``,                                  noise (+1.44 dB against 12 kHz)
+                        ``LAG``                                          and the spread signal (+0.61 dB).
+                                                                         B averages over 1,024 beats and
+                                                                         the gain over 256, and the
+                                                                         lag-one term is not built (the
+                                                                         algorithm document's section on
+                                                                         RSSI)
 ``mtk_dd_pll``          ``TAG_W``,           ``MTK_DS_TAG_W``,           The shift that turns the frequency
                         ``FREQ_SHIFT``       ``MTK_DS_PLL_FREQ_SHIFT``   integrator into header units at
                                              (16)                        RATE 0, 10 for 9.6 kbaud and 16
@@ -106,7 +109,10 @@ Module                  Parameter            Mintaka-DS value            What it
                         ``SEARCH_TIMEOUT``,  (4),                        here. The search timeout in
                         ``REACQ_IDLE``       ``MTK_DS_SYNC_TIMEOUT``     symbols. With ``REACQ_IDLE`` a
                                              (24), 1                     REACQ outside a frame returns the
-                                                                         synchronizer to IDLE with no event
+                                                                         synchronizer to IDLE with no event,
+                                                                         and ``SETTLED_BOUNDS``, which
+                                                                         follows it, turns the settled
+                                                                         search bounds off
 ``mtk_frame_out``       ``HDR_SEL_W``        4                           Width of ``fr_rate``, placed at
                                                                          header word 0 bits [20 +: W]
 ``mtk_regs``,           ``DS_MAP``           1                           The map of the Mintaka-DS
@@ -118,17 +124,19 @@ pre-adders, which only the b filters use.
 
 Defaults: ``TAG_W`` = ``MTK_TAG_W``, ``USE_CIC`` = 1, ``BAND_EDGE`` = 1,
 ``FREQ_SHIFT`` = 10, ``HISTORY_COUNT`` = 0, ``HDR_SEL_LSB`` = 59, ``HDR_SEL_W`` = 2,
-``OFFSET_9K6`` = 19444,
-``SEARCH_TIMEOUT`` = 127, ``REACQ_IDLE`` = 0, ``DS_MAP`` = 0.
+``OFFSET_9K6`` = 19444, ``LEAK_SHIFT`` = 6, ``GAIN_SHIFT`` = 5, ``LAG`` = 1,
+``SEARCH_TIMEOUT`` = 127, ``REACQ_IDLE`` = 0, ``SETTLED_BOUNDS`` = 1 without
+``REACQ_IDLE`` and 0 with it, ``DS_MAP`` = 0.
 
 ``REACQ_IDLE`` is needed because the squelch of Mintaka-DS follows the
 channel state. A detection abandoned in PULL_IN or TRACK would otherwise
 leave the synchronizer in its search with the squelch closed. It would then
 stay busy for 24 idle strobes, hold off a pending disable, and send a
 second REACQ that empties a candidate list already filling with a new
-burst. In Mintaka-RX no REACQ reaches the synchronizer in its search, so the
-parameter changes nothing there. A pending disable's CONFIG event may still leave on the REACQ beat
-itself, as it would on an idle strobe.
+burst. Mintaka-RX leaves it at 0, where a REACQ outside a frame only
+restarts the search history, and keeps the settled search bounds. A pending
+disable's CONFIG event may still leave on the REACQ beat itself, as it would
+on an idle strobe.
 
 The register unit with ``DS_MAP`` = 1 has the ports of section 10.3, which
 ``mtk_rx_top`` ties to zero or leaves open. The carrier estimator
@@ -536,7 +544,7 @@ Bank                             Bits         Storage at 128 channels
 entry (context engine)           51           SRAM macro
 event targets                    4            Flip-flops
 agc                              61           SRAM macro
-burst                            26           As in Mintaka-RX
+burst                            50           One 256 x 64 macro
 nco (derotator)                  40           SRAM macro
 decim                            0            None, ``USE_CIC`` = 0
 line (matched filter)            640          Five 256 x 64 macros
@@ -547,9 +555,9 @@ handoff pending                  1            Flip-flops
 fll history                      74           Two-port SRAM macros
 track, corr                      709, 332     SRAM macros
 lock flag                        1            Flip-flops
-pll                              213          SRAM macros
+pll                              232          SRAM macros
 sync                             96           SRAM macros
-Total                            3,783
+Total                            3,826
 registers (``mtk_regs``)         157          Five 256 x 32 two-port macros
 ===============================  ===========  ================================
 
