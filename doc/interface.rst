@@ -292,10 +292,10 @@ RSSI       Ps above -10 dBFS, clipped input     -12 dBFS or more
 FREQ       Eb/N0 10 dB or more                  +-0.02 Rs (192, 96 and 48 Hz
                                                 at 9.6, 4.8 and 2.4 kbaud)
 FREQ       Eb/N0 from 4 to 10 dB                +-0.04 Rs
-SNR        Es/N0 from 4 to 20 dB, payload of    +-2 dB
-           16 bytes or more
-SNR        Es/N0 from 4 to 20 dB, payload of    +-3 dB
-           0 to 15 bytes
+SNR        Es/N0 from 4 to 20 dB, LENGTH as     +-2 dB
+           delivered 16 or more
+SNR        Es/N0 from 4 to 20 dB, LENGTH as     +-3 dB
+           delivered 0 to 15
 SNR        Es/N0 above 20 dB, noise-free input  18 dB or more
            included
 TIMESTAMP  Every frame                          4.5 symbols +-1 symbol after

@@ -24,6 +24,8 @@ from scipy.special import erfc
 MATCH_SYMBOLS = 9.0              # received timestamp search range after sync end
 FREQ_LSB_HZ = 38400.0 / 65536.0
 SNR_LSB_DB = 0.25
+SNR_LONG_BYTES = 16                    # SNR bounds by LENGTH as delivered
+SNR_SHORT_WIDEN_DB = 1.0
 FIELD_UNITS = {"RSSI": "dBFS", "FREQ": "Hz", "SNR": "dB"}
 FLAGS = ("RATE", "LENGTH", "CRC_ERR", "INV", "CLIP")
 
@@ -131,6 +133,10 @@ def score_header(frame, got, limits, scores, window):
             scores[field].unbounded += 1
             continue
         expected, low, high = bound
+        # A long frame whose length byte arrived short is bounded as delivered
+        if field == "SNR" and got["crc_err"] and \
+                got["length"] < SNR_LONG_BYTES <= frame["length"]:
+            low, high = low - SNR_SHORT_WIDEN_DB, high + SNR_SHORT_WIDEN_DB
         seen = header_value(field, got)
         excess = max(low - seen, seen - high)
         scale = 9600.0 / (1 << frame["rate"]) if field == "FREQ" else 1.0

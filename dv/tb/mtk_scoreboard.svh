@@ -62,6 +62,11 @@ class mtk_scoreboard;
   localparam real FREQ_LSB_HZ = 38400.0 / 65536.0;
   localparam real SNR_LSB_DB  = 0.25;
 
+  // SNR bounds by the payload length as delivered (interface datasheet,
+  // section 6.4). The expectations carry the bound of the length sent.
+  localparam int  SNR_LONG_BYTES   = 16;
+  localparam real SNR_SHORT_WIDEN_DB = 1.0;
+
   function new(int num_channels);
     this.num_channels = num_channels;
   endfunction
@@ -362,22 +367,26 @@ class mtk_scoreboard;
 
   // A measured field against the bounds of the expectations
   function void check_bound(int channel, string where, string key, string field, string unit,
-                            real seen, real scale);
+                            real seen, real scale, real widen = 0.0);
     string id;
     real   excess;
     real   error;
+    real   low;
+    real   high;
     string bound;
     id = {key, ":", field};
     if (!limit_expected.exists(id)) begin
       field_unbounded[field] = field_unbounded.exists(field) ? field_unbounded[field] + 1 : 1;
       return;
     end
+    low    = limit_low[id] - widen;
+    high   = limit_high[id] + widen;
     error  = seen - limit_expected[id];
-    excess = limit_low[id] - seen;
-    if (seen - limit_high[id] > excess) begin
-      excess = seen - limit_high[id];
+    excess = low - seen;
+    if (seen - high > excess) begin
+      excess = seen - high;
     end
-    bound = $sformatf("%.2f to %.2f %s", limit_low[id], limit_high[id], unit);
+    bound = $sformatf("%.2f to %.2f %s", low, high, unit);
     tally(field, excess / scale, $sformatf(
           "channel %0d %s: expected %.2f, bound %s, seen %.2f, error %.2f %s", channel, where,
           limit_expected[id], bound, seen, error, unit));
@@ -437,7 +446,10 @@ class mtk_scoreboard;
     check_bound(c, where, key, "RSSI", "dBFS", real'(frame.rssi), 1.0);
     check_bound(c, where, key, "FREQ", "Hz", frame.freq * FREQ_LSB_HZ,
                 9600.0 / (1 << expected.rate));
-    check_bound(c, where, key, "SNR", "dB", frame.snr * SNR_LSB_DB, 1.0);
+    // A long frame whose length byte arrived short is bounded as delivered
+    check_bound(c, where, key, "SNR", "dB", frame.snr * SNR_LSB_DB, 1.0,
+                (expected.length >= SNR_LONG_BYTES && frame.length < SNR_LONG_BYTES &&
+                 frame.crc_err) ? SNR_SHORT_WIDEN_DB : 0.0);
 
     // TIMESTAMP, in symbols after the last sync symbol. A stamp outside the
     // window was reported when the frame was matched.
