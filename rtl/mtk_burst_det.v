@@ -310,19 +310,22 @@ module mtk_burst_det #(
     end
   end
 
-  // Gain average in 1/16 dB with GAIN_SHIFT fraction bits, restarted at the
-  // gain of a clear
+  // Gain average in 1/16 dB with GAIN_SHIFT fraction bits. It restarts from
+  // the sample's own gain whenever B is zero, a clear included, because the
+  // AGC blanks the first beats after a clear as a step and the gain of its
+  // empty P on those beats must not enter A.
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [SUM_W-1:0] gain_now_rounded = (gain_now_reg + 18'sd8) >>> 4;
   /* verilator lint_on UNUSEDSIGNAL */
   wire signed [GAIN_AVG_W-1:0] gain_now_wide = {
     {GAIN_SHIFT{gain_now_rounded[GAIN_W-1]}}, gain_now_rounded[GAIN_W-1:0]
   };
+  wire avg_empty = (avg_reg == {AVG_W{1'b0}});
   reg signed [GAIN_AVG_W-1:0] gain_avg_next_reg;
 
   always @(posedge clk) begin
     if (stage[2]) begin
-      gain_avg_next_reg <= clear_reg ? gain_now_wide <<< GAIN_SHIFT :
+      gain_avg_next_reg <= avg_empty ? gain_now_wide <<< GAIN_SHIFT :
           gain_avg_reg + gain_now_wide - (gain_avg_reg >>> GAIN_SHIFT);
     end
   end

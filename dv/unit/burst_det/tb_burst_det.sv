@@ -6,7 +6,11 @@
 `include "slot_source.svh"
 
 module tb_burst_det #(
-    parameter NUM_CHANNELS = 8
+    parameter NUM_CHANNELS = 8,
+    parameter OFFSET_9K6   = 19444,
+    parameter LEAK_SHIFT   = 6,
+    parameter GAIN_SHIFT   = 5,
+    parameter LAG          = 1
 );
 
   localparam SLOT = `MTK_SLOT_CYCLES;
@@ -19,8 +23,9 @@ module tb_burst_det #(
   localparam int BAND_GAIN_LOG = 179;
   localparam int LAG_GAIN_LOG = 1357;
   localparam int LAG_WEIGHT = 3;
-  localparam int AVG_W = 27;
-  localparam int GAIN_SHIFT = 5;
+  localparam int AVG_W = ((LAG != 0) ? 21 : 20) + LEAK_SHIFT;
+  localparam int GAIN_AVG_W = 11 + GAIN_SHIFT;
+  localparam int FRACTION_LOG = 771 * (LEAK_SHIFT - 6);
   localparam int LINE_MAX = 511;
 
   // ==========================================================================
@@ -40,7 +45,11 @@ module tb_burst_det #(
   wire [`MTK_RSSI_W-1:0] m_rssi;
 
   mtk_burst_det #(
-      .NUM_CHANNELS(NUM_CHANNELS)
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .OFFSET_9K6  (OFFSET_9K6),
+      .LEAK_SHIFT  (LEAK_SHIFT),
+      .GAIN_SHIFT  (GAIN_SHIFT),
+      .LAG         (LAG)
   ) dut (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -94,6 +103,7 @@ module tb_burst_det #(
   int rssi_offset;
   int rssi_offset_9k6;
   real band_gain;
+  real offset_gain_9k6;
   real lag_gain;
 
   function automatic int round_real(real value);
@@ -114,8 +124,9 @@ module tb_burst_det #(
       mant_log[k] = round_real(2560.0 * $log10(1.0 + ($itor(k) + 0.5) / 16.0));
     end
     rssi_offset = round_real(2560.0 * $log10(4.0 * 2.0 * FULL_SCALE * FULL_SCALE));
-    rssi_offset_9k6 = rssi_offset + BAND_GAIN_LOG;
+    rssi_offset_9k6 = OFFSET_9K6;
     band_gain = $pow(10.0, $itor(BAND_GAIN_LOG) / 2560.0);
+    offset_gain_9k6 = $pow(10.0, $itor(OFFSET_9K6 - rssi_offset) / 2560.0);
     lag_gain = $pow(10.0, $itor(LAG_GAIN_LOG) / 2560.0);
   endfunction
 
@@ -173,7 +184,7 @@ module tb_burst_det #(
     e = 0;
     for (int b = 0; b < AVG_W; b++) if (average[b]) e = b;
     k = int'(((average << 4) >> e) & 15);
-    sum = 771 * e + mant_log[k] + (gain_avg >>> (GAIN_SHIFT - 4)) -
+    sum = 771 * e + mant_log[k] + (gain_avg >>> (GAIN_SHIFT - 4)) - FRACTION_LOG -
         (narrow_rate(rate) ? rssi_offset_9k6 : rssi_offset + LAG_GAIN_LOG);
     sum = int'($floor(($itor(sum) + 128.0) / 256.0));
     if (sum > 127) sum = 127;
@@ -198,19 +209,20 @@ module tb_burst_det #(
     bit sq;
     bit [`MTK_RATE_W-1:0] rate;
     real band;
+    real referred;
     int gain_now;
     int gain_avg;
     expect_t entry;
     open_level = -int'(tag[`MTK_TAG_SQ_LEVEL]);
     rate = tag[`MTK_TAG_RATE];
-    band = narrow_rate(rate) ? band_gain : lag_gain;
+    band = narrow_rate(rate) ? offset_gain_9k6 : lag_gain;
     gain_now = gain_sixteenth(code);
     if (tag[`MTK_TAG_CLR]) begin
       model_previous_i[ch] = 0;
       model_previous_q[ch] = 0;
     end
     power = longint'(i) * i + longint'(q) * q;
-    if (!narrow_rate(rate)) begin
+    if (LAG != 0 && !narrow_rate(rate)) begin
       power += LAG_WEIGHT * (longint'(i) * model_previous_i[ch] + longint'(q) * model_previous_q[ch]);
     end
     if (tag[`MTK_TAG_CLR]) begin
@@ -219,28 +231,31 @@ module tb_burst_det #(
       model_avg[ch] = 0;
       model_sq[ch] = 1'b0;
       gain_avg = gain_now << GAIN_SHIFT;
+    end else if (model_avg[ch] == 0) begin
+      // A restarts on a sample whose B is zero
+      gain_avg = gain_now << GAIN_SHIFT;
     end else begin
       gain_avg = model_gain_avg[ch] + gain_now - (model_gain_avg[ch] >>> GAIN_SHIFT);
     end
-    average = model_avg[ch] + power - (model_avg[ch] >> 6);
+    average = model_avg[ch] + power - (model_avg[ch] >> LEAK_SHIFT);
     if (average < 0) average = 0;
     if (average >= (longint'(1) << AVG_W)) begin
       fail(ch, $sformatf("average %0d past %0d bits", average, AVG_W));
+    end
+    if (gain_avg >= (1 << (GAIN_AVG_W - 1)) || gain_avg < -(1 << (GAIN_AVG_W - 1))) begin
+      fail(ch, $sformatf("gain average %0d past %0d bits", gain_avg, GAIN_AVG_W));
     end
     rssi = model_rssi(average, gain_avg, rate);
     sq   = model_sq[ch] ? (rssi > open_level - 3) : (rssi >= open_level);
     if (sq && !model_sq[ch]) opens++;
     if (!sq && model_sq[ch]) closes++;
     if (average == 0) zero_averages++;
-    exact_db = (average == 0) ? -200.0 : 10.0 * $log10(
-        $itor(
-            average
-        ) / 64.0 / (CIC_GAIN * CIC_GAIN) / (code_gain(
-            code
-        ) * code_gain(
-            code
-        )) / (2.0 * FULL_SCALE * FULL_SCALE) / band
-    );
+    exact_db = -200.0;
+    if (average != 0) begin
+      referred = $itor(average) / $pow(2.0, LEAK_SHIFT) / (CIC_GAIN * CIC_GAIN);
+      referred /= code_gain(code) * code_gain(code) * band;
+      exact_db = 10.0 * $log10(referred / (2.0 * FULL_SCALE * FULL_SCALE));
+    end
     model_avg[ch] = average;
     model_sq[ch] = sq;
     model_gain_avg[ch] = gain_avg;
@@ -347,6 +362,11 @@ module tb_burst_det #(
     if ($urandom_range(9) == 0) repeat ($urandom_range(5)) @(posedge clk);
   endtask
 
+  // Without the lag-one term only 9.6 kbaud is built
+  function automatic int pick_rate();
+    return (LAG != 0) ? $urandom_range(2) : 0;
+  endfunction
+
   // Tone in z0 for an input tone at level_db dBFS
   real level_db[NUM_CHANNELS];
   real phase[NUM_CHANNELS];
@@ -387,7 +407,7 @@ module tb_burst_det #(
     bit [`MTK_TAG_W-1:0] tag;
     int i;
     int q;
-    tag = next_sample(ch, 1'b0, $urandom_range(2), $urandom_range(1), 1'b0);
+    tag = next_sample(ch, 1'b0, pick_rate(), $urandom_range(1), 1'b0);
     tone(ch, i, q);
     send(ch, tag, code_of[ch], i, q);
   endtask
@@ -548,6 +568,109 @@ module tb_burst_det #(
   endtask
 
   // ==========================================================================
+  // Scenario: a step after a clear
+  // ==========================================================================
+  // After a clear P is zero and input above -51 dBFS is taken as a step, so
+  // its first 9 beats leave the AGC as zero with the gain code of P = 0. RSSI
+  // must then follow B alone, as if the tone had started at the settled gain.
+  localparam int STEP_BEATS = 9;
+  localparam int STEP_FIRST_CHECK = 16;
+  localparam real STEP_TOLERANCE_DB = 1.0;
+
+  task automatic run_clear_step();
+    int blanked[NUM_CHANNELS];
+    bit [`MTK_TAG_W-1:0] tag;
+    int i;
+    int q;
+    int held;
+    real expect_db;
+    real error_db;
+    real worst;
+    worst = 0.0;
+    for (int round = 0; round < 4; round++) begin
+      for (int ch = 0; ch < channels; ch++) begin
+        set_level(ch, -45.0 + 40.0 * $itor($urandom_range(1000)) / 1000.0);
+      end
+      for (int n = 0; n < (3 << LEAK_SHIFT); n++) begin
+        for (int ch = 0; ch < channels; ch++) begin
+          if (n == 0) begin
+            tag = next_sample(ch, 1'b1, pick_rate(), 1'b0, 1'b0);
+            blanked[ch] = 1 + (STEP_BEATS - 1) / slot_source::decimation(source.rate[ch]);
+          end else begin
+            tag = next_sample(ch, 1'b0, 0, 1'b0, 1'b0);
+          end
+          if (n < blanked[ch]) begin
+            send(ch, tag, 0, 0, 0);
+            continue;
+          end
+          tone(ch, i, q);
+          send(ch, tag, code_of[ch], i, q);
+
+          // B alone after the tone's first held samples
+          held = n - blanked[ch] + 1;
+          if (held < STEP_FIRST_CHECK) continue;
+          expect_db = level_db[ch] + 10.0 * $log10(1.0 - $pow(1.0 - $pow(2.0, -LEAK_SHIFT), held));
+          error_db  = $itor(last_rssi) - expect_db;
+          if (error_db * error_db > worst * worst) worst = error_db;
+          if (error_db > STEP_TOLERANCE_DB || error_db < -STEP_TOLERANCE_DB) begin
+            fail(ch, $sformatf(
+                 "RSSI %0d for %.2f dBFS in B, %0d samples after a step at rate %0d",
+                 last_rssi,
+                 expect_db,
+                 held,
+                 source.rate[ch]
+                 ));
+          end
+        end
+      end
+    end
+    $display("worst RSSI error after a step %.2f dB", worst);
+  endtask
+
+  // ==========================================================================
+  // Scenario: tones at the extremes of the gain code
+  // ==========================================================================
+  // Codes 0 and 191 put A at the ends of its range, and a full-scale sample
+  // at code 0 puts B and A at their ends together.
+  localparam real EXTREME_TOLERANCE_DB = 1.0;
+
+  task automatic run_extremes();
+    real levels[4] = '{-75.0, -40.0, 1.0, -75.0};
+    real expect_db;
+    real error_db;
+    bit [`MTK_TAG_W-1:0] tag;
+    for (int ch = 0; ch < channels; ch++) begin
+      set_level(ch, levels[ch%4]);
+      if (ch % 4 == 2) code_of[ch] = 191;
+    end
+    for (int n = 0; n < (6 << LEAK_SHIFT); n++) begin
+      for (int ch = 0; ch < channels; ch++) begin
+        if (ch % 4 == 3) begin
+          tag = next_sample(ch, n == 0, 0, 1'b1, 1'b0);
+          send(ch, tag, 0, LINE_MAX, -LINE_MAX);
+        end else begin
+          tone_sample(ch);
+        end
+      end
+    end
+    for (int ch = 0; ch < channels; ch++) begin
+      if (ch % 4 == 3) continue;
+      tone_sample(ch);
+      expect_db = level_db[ch];
+      if (narrow_rate(source.rate[ch])) begin
+        expect_db += $itor(BAND_GAIN_LOG - (OFFSET_9K6 - rssi_offset)) / 256.0;
+      end
+      error_db = $itor(last_rssi) - expect_db;
+      $display("channel %0d: RSSI %0d for a tone at %.1f dBFS, code %0d", ch, last_rssi,
+               level_db[ch], code_of[ch]);
+      if (error_db > EXTREME_TOLERANCE_DB || error_db < -EXTREME_TOLERANCE_DB) begin
+        fail(ch, $sformatf(
+             "RSSI %0d for a tone at %.1f dBFS, code %0d", last_rssi, level_db[ch], code_of[ch]));
+      end
+    end
+  endtask
+
+  // ==========================================================================
   // Scenario: random samples, codes, levels and clears
   // ==========================================================================
   typedef enum {
@@ -583,7 +706,7 @@ module tb_burst_det #(
     end
     segment_left[ch]--;
     clear = ($urandom_range(99) < clear_pct);
-    tag   = next_sample(ch, clear, $urandom_range(2), $urandom_range(1), $urandom_range(7) == 0);
+    tag   = next_sample(ch, clear, pick_rate(), $urandom_range(1), $urandom_range(7) == 0);
     code  = code_of[ch];
     if ($urandom_range(15) == 0) code = 8 * $urandom_range(23) + $urandom_range(7);
     case (segment[ch])
@@ -684,6 +807,8 @@ module tb_burst_det #(
       "squelch": run_squelch();
       "model":   run_model();
       "noise":   run_noise();
+      "clear_step": run_clear_step();
+      "extremes": run_extremes();
       default:   $fatal(1, "unknown scenario %s", scenario);
     endcase
     repeat (LATENCY + 2) @(posedge clk);
