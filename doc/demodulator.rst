@@ -247,8 +247,16 @@ fraction bits is
 
     A' = A + g16 - floor(A / 32),
 
-restarted as A' = 32 g16 at a clear, a time constant of 32 samples. The RSSI
-of the sample is B' referred to the input through A', in units of 1/256 dB:
+a time constant of 32 samples. A sample whose B is zero restarts it as A' =
+32 g16, and the sample of a clear is one of them. The restart keeps the gain
+of an empty AGC out of A. After a clear P is zero, and input above -51 dBFS
+is blanked for 9 beats as a step (section 3.2), so the first samples carry
+the largest gain with z = 0. A then starts from the gain of the first sample
+that enters B, and RSSI follows B alone. On noise at -40 dBFS at 9.6 kbaud
+(``python3 dv/model/run_rssi.py --enable``), RSSI reads 4.3 dB low 11
+symbols after a clear and 0.9 dB low after 22, against 13.3 and 3.1 dB when
+A restarts at the clear alone. The RSSI of the sample is B' referred to the
+input through A', in units of 1/256 dB:
 
     RSSI = round((771 e + T(k) + floor(A' / 2) - C) / 256),
 
@@ -284,8 +292,15 @@ RSSI therefore reads the mean in-band power of the channel (signal and the
 noise within 1.25 Rs) in dBFS at the input, without the fast-attack bias of
 P. The squelch of a channel opens when RSSI is -SQ_LEVEL or higher and
 closes when RSSI is -SQ_LEVEL - 3 or lower. In between it keeps its state. A
-clear zeroes B and the previous sample, restarts A and closes the squelch. B
-and A keep running in tracking mode.
+clear zeroes B and the previous sample and closes the squelch. B and A keep
+running in tracking mode.
+
+A takes the gain of every sample, including samples that the AGC blanks or
+passes far below its level, because the side band does not mark them. An
+impulse of more than 8 beats in acquisition mode loads P with its level, and
+the samples after it pass at the gain of the impulse's level until P falls
+back. They add almost nothing to B but lower A for about 32 samples, so RSSI
+reads high over that time.
 
 The error of RSSI at sync found against 10 log10(Ps + Pband) (section 6.4 of
 the Mintaka-RX interface datasheet) was measured on the floating-point model
@@ -343,6 +358,9 @@ and hold until the next result. The FLL and timing unit writes them into
 the SQ and RSSI fields of the side band it hands on, so the PLL and the
 frame synchronizer see them as before. Upstream of the filter array the SQ
 field is zero. The parameters and ports of the unit are listed below.
+Mintaka-DS builds the unit with the parameters of its algorithm document,
+section 1.2. B then holds 10 fraction bits and A 8, the gain term of RSSI is
+floor(A' / 16), and C is 19526 + 4 x 771 = 22610.
 
 ==================  ========  ==================================================
 Parameter           Default   Meaning
@@ -351,7 +369,8 @@ Parameter           Default   Meaning
 ``LEAK_SHIFT``      6         Leak of B (time constant 2^LEAK_SHIFT samples)
                               and its fraction bits. Each fraction bit past 6
                               adds 771 to C
-``GAIN_SHIFT``      5         Leak and fraction bits of A
+``GAIN_SHIFT``      5         Leak and fraction bits of A. RSSI takes
+                              floor(A' / 2^(GAIN_SHIFT - 4))
 ``LAG``             1         1 builds the lag-one term and its row field
 ==================  ========  ==================================================
 
@@ -387,15 +406,29 @@ Product x M                24     Two's complement
 Output I, Q                12     Two's complement, -2047 to 2047
 Gain code G                8      Unsigned, in the RSSI field of the side band
                                   up to the burst detector
-In-band power p            24     Two's complement
-In-band average B          27     Unsigned, 6 fraction bits
-Gain average A             16     Two's complement, 1/16 dB, 5 fraction bits
 RSSI                       8      Two's complement, dB
 Row of the agc bank        61     P (32), low-beat or stretch sum (23),
                                   low-beat or stretch count (3), hold count
                                   (2), stretch flag (1)
-Row of the burst bank      64     B, squelch, previous sample z(n - 1), A
 =========================  =====  ============================================
+
+The word lengths of the burst detector follow from its parameters. B holds
+21 + ``LEAK_SHIFT`` bits with the lag-one term and 20 + ``LEAK_SHIFT``
+without it, enough for p at full scale over 2^LEAK_SHIFT samples. A holds
+11 + ``GAIN_SHIFT`` bits, because g16 lies between -815 (P below 1) and
++335 (E = 23, j = 7). They are listed below for both builds.
+
+=====================  ==========  ==========  ================================
+Quantity               Mintaka-RX  Mintaka-DS  Format
+=====================  ==========  ==========  ================================
+In-band power p        24          24          Two's complement
+In-band average B      27          30          Unsigned, 6 (RX) or 10 (DS)
+                                               fraction bits
+Gain average A         16          19          Two's complement, 1/16 dB, 5
+                                               (RX) or 8 (DS) fraction bits
+Row of the burst bank  64          50          B, squelch, previous sample
+                                               z(n - 1) (RX only), A
+=====================  ==========  ==========  ================================
 
 4 Derotator, FLL correction and decimator
 =========================================

@@ -76,8 +76,10 @@ The averages are longer than in Mintaka-RX, because a reading that is mostly
 noise needs many samples. B leaks by 2^-10, a time constant of 1,024 beats
 (256 chips), and the gain average by 2^-8 (256 beats). The preamble lasts
 16,384 beats, so both have settled on the burst at sync found. B then holds
-10 fraction bits, and the unit adds 4 x 771 to C for them. The squelch of
-the burst detector is not used.
+10 fraction bits in 30 bits, and the unit adds 4 x 771 to C for them. The
+gain average A holds 8 fraction bits in 19 bits, because the gain of the AGC
+spans 50.9 dB to -20.9 dB (A from -208,640 to 85,760), and RSSI takes
+floor(A' / 16). The squelch of the burst detector is not used.
 
 The error at sync found against 10 log10(Ps + Pband), with Pband the input
 noise within 12 kHz, was measured on the Mintaka-RX model with these

@@ -623,10 +623,15 @@ receives no more beats stays pending.
 9.3 Squelch, busy and frame start
 ---------------------------------
 
-The squelch of a channel follows its RSSI, the mean power within the band of
-the channel's 4-sps signal, signal and noise alike, referred to the input in
-dBFS. The mean is taken with a time constant of 16 symbols, and RSSI is
-given in 1 dB units and saturates at -128 and 127. The squelch opens at a
+The squelch of a channel follows its RSSI, the mean power within the
+occupied band of section 6.4 (1.25 Rs), signal and noise alike, referred to
+the input in dBFS. The power is averaged with a time constant of 16 symbols
+and the gain of the AGC with one of 8 symbols. Both averages start again
+when the channel is cleared or enabled, so on a constant input RSSI reads
+about 10 log10(1 - (63/64)^n) dB below its final value n samples (at 4 sps)
+after the first sample that the AGC passes, which is 4 dB below after 8
+symbols and 2 dB below after 16. RSSI is given in 1 dB units and saturates
+at -128 and 127. The squelch opens at a
 4-sps sample whose RSSI is -SQ_LEVEL or more and closes at one whose RSSI is
 -SQ_LEVEL - 3 or less. ``STATUS.RSSI`` and ``STATUS.SQ_OPEN`` show both at
 the last symbol, and the header RSSI is the RSSI at sync found.

@@ -98,7 +98,8 @@ NORMALISED = dict(
 # True)
 # gain_average: RSSI through the averaged gain (default True), gain_leak its
 # leak (default GAIN_LEAK), band_gain_log the offset of the band limit in
-# 1/256 dB (default BAND_GAIN_LOG)
+# 1/256 dB (default BAND_GAIN_LOG), gain_restart the average restarting on
+# every sample whose in-band power is zero (default True), not only at a clear
 # event_delay: beats from a REACQ's symbol to the sample that carries it
 # timeout_reacq: a search timeout raises REACQ "always", or only after
 # "settle" (a search that saw SETTLE)
@@ -402,12 +403,16 @@ class Demodulator:
         lag = self.decimation > 1 and self.o.get("inband_lag", True)
         if lag:
             power += LAG_WEIGHT * np.real(x * np.conj(self.inband_previous))
+        empty = self.inband_power <= 0
         self.inband_previous = x.copy()
         self.inband_power += (power - self.inband_power) * self.s["squelch_leak"]
         self.inband_power = np.maximum(self.inband_power, 0.0)
         gain_log = 20 * np.log10(np.maximum(self.gain, 1e-30))
         if self.o.get("gain_average", True):
-            self.inband_gain = np.where(np.isnan(self.inband_gain), gain_log, self.inband_gain)
+            restart = np.isnan(self.inband_gain)
+            if self.o.get("gain_restart", True):
+                restart |= empty
+            self.inband_gain = np.where(restart, gain_log, self.inband_gain)
             self.inband_gain += (gain_log - self.inband_gain) * self.o.get("gain_leak", GAIN_LEAK)
             gain_log = self.inband_gain
         referred = self.inband_power * 16.0 / 10.0 ** (gain_log / 10.0)

@@ -9,7 +9,9 @@ Bursts of a 4-byte payload at -25, -40 and -32 dBFS in turn (batches of
 a random stretch of noise. The error is taken before rounding (mean,
 standard deviation and range) and on the header value (frames outside
 +-2 dB). --neighbour adds a 9.6 kbaud data neighbour 10 dB above the burst,
-12.5 kHz away, to bursts without offsets.
+12.5 kHz away, to bursts without offsets. --enable instead reads noise from
+the enable on, with the gain average restarted on every sample whose B is
+zero and, for comparison, only at the enable.
 """
 
 import argparse
@@ -66,16 +68,54 @@ def batch(job):
     return errors, count
 
 
+ENABLE_SYMBOLS = (4, 8, 11, 16, 22, 32, 64)
+
+
+def enable_batch(job):
+    rate, count, level, seed, restart = job
+    rng = np.random.default_rng(seed)
+    spb = 4 << rate
+    n = spb * (max(ENABLE_SYMBOLS) + 1)
+    sigma = math.sqrt(channel.dbfs_power(level) / 2.0)
+    noise = sigma * (rng.standard_normal((count, n)) + 1j * rng.standard_normal((count, n)))
+    inputs = np.clip(np.round(noise.real), -2048, 2047) + 1j * np.clip(np.round(noise.imag),
+                                                                         -2048, 2047)
+    model = demod.Demodulator(count, rate, options=dict(gain_restart=restart))
+    truth = level + 10 * math.log10(1.25 * channel.BAUD[rate] / channel.SAMPLE_RATE)
+    reads = {}
+    for k in range(n):
+        model.step(inputs[:, k])
+        if (k + 1) % spb == 0 and (k + 1) // spb in ENABLE_SYMBOLS:
+            reads[(k + 1) // spb] = model.rssi_exact - truth
+    return [reads[m] for m in ENABLE_SYMBOLS]
+
+
+def enable(args, rates):
+    print("Rate  Noise  Restart  " + "  ".join("%5d" % m for m in ENABLE_SYMBOLS))
+    for rate in rates:
+        for level in (-40.0, -25.0):
+            for restart in (True, False):
+                errors = enable_batch((rate, args.bursts, level, 800 + rate, restart))
+                print("%-4s  %-5g  %-7s  " % (run_model.RATE_NAMES[rate], level,
+                                             "empty B" if restart else "enable") +
+                      "  ".join("%+5.1f" % np.mean(e) for e in errors))
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--bursts", type=int, default=300, help="bursts per rate and point")
     parser.add_argument("--rates", default="0,1,2")
     parser.add_argument("--esn0", default="inf,4,7,10", help="Es/N0 points in dB, inf noise-free")
     parser.add_argument("--neighbour", action="store_true")
+    parser.add_argument("--enable", action="store_true",
+                        help="mean RSSI error on noise by symbols after the enable")
     parser.add_argument("--workers", type=int, default=2)
     args = parser.parse_args()
     points = [None if p == "inf" else float(p) for p in args.esn0.split(",")]
     rates = [int(r) for r in args.rates.split(",")]
+    if args.enable:
+        enable(args, rates)
+        return
     jobs = []
     for rate in rates:
         for esn0 in points:
