@@ -457,6 +457,26 @@ def sc_header_rssi(rng, args):
     return scenario
 
 
+def sc_header_rssi_low(rng, args):
+    # Bursts of 16 to 24 bytes at -50 dBFS, the low end of the header bounds.
+    # Channels 0 to 3 run at 10 to 13 dB Eb/N0, with the AGC gain set by the
+    # noise, and channels 4 to 7 at 20 dB, where the gain is highest.
+    plans = {}
+    for ch in range(8):
+        ebn0 = float(rng.uniform(10.0, 13.0)) if ch < 4 else 20.0
+        freq, ppm = random_offsets(rng)
+        plan = Plan(code=(3 * ch + 1) % 16, noise_dbfs=-50.0 - float(ds_channel.signal_dbfs(
+            ebn0, 0.0)))
+        plan.lead = float(rng.uniform(1.0, 3.0))
+        plan.bursts.append(Burst(payload(rng, int(rng.integers(16, 25))), code=plan.code,
+                                 level=-50.0, freq=freq, ppm=ppm,
+                                 offset=float(rng.uniform(0, 4))))
+        plans[ch] = plan
+    scenario = Scenario(plans, "deliver")
+    zero_counts(scenario, plans, ("OVR_CNT", "ABT_CNT"))
+    return scenario
+
+
 def sc_mid_burst_writes(rng, args):
     # Channel 0 changes CODE, channel 1 has its table entry written with the
     # chips it already holds, channel 2 is cleared, all in the payload. Each
@@ -593,6 +613,7 @@ SCENARIOS = {
     "narrowband": sc_narrowband,
     "mid_burst_writes": sc_mid_burst_writes,
     "hdr_rssi": sc_header_rssi,
+    "hdr_rssi_low": sc_header_rssi_low,
     "isolation_A": sc_isolation("idle"),
     "isolation_B": sc_isolation("saturated"),
     "isolation_C": sc_isolation("noise"),
