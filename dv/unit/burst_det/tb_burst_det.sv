@@ -86,6 +86,7 @@ module tb_burst_det #(
   bit measure_on = 1'b0;
   real measured_sum[NUM_CHANNELS];
   int measured_count[NUM_CHANNELS];
+  int dut_rssi[NUM_CHANNELS];
 
   function automatic void fail(int ch, string what);
     errors++;
@@ -287,6 +288,7 @@ module tb_burst_det #(
       end else begin
         entry = expected.pop_front();
         checked++;
+        dut_rssi[entry.ch] = $signed(m_rssi);
         // The entry is made at the edge before the one that takes s_valid
         if (cycle != entry.cycle + LATENCY + 1) begin
           fail(entry.ch, $sformatf("result %0d cycles after its sample", cycle - entry.cycle));
@@ -610,12 +612,16 @@ module tb_burst_det #(
           held = n - blanked[ch] + 1;
           if (held < STEP_FIRST_CHECK) continue;
           expect_db = level_db[ch] + 10.0 * $log10(1.0 - $pow(1.0 - $pow(2.0, -LEAK_SHIFT), held));
-          error_db  = $itor(last_rssi) - expect_db;
+
+          // Result of the DUT for this sample
+          wait (expected.size() == 0);
+          @(posedge clk);
+          error_db = $itor(dut_rssi[ch]) - expect_db;
           if (error_db * error_db > worst * worst) worst = error_db;
           if (error_db > STEP_TOLERANCE_DB || error_db < -STEP_TOLERANCE_DB) begin
             fail(ch, $sformatf(
                  "RSSI %0d for %.2f dBFS in B, %0d samples after a step at rate %0d",
-                 last_rssi,
+                 dut_rssi[ch],
                  expect_db,
                  held,
                  source.rate[ch]
