@@ -612,6 +612,9 @@ module tb_burst_det #(
           held = n - blanked[ch] + 1;
           if (held < STEP_FIRST_CHECK) continue;
           expect_db = level_db[ch] + 10.0 * $log10(1.0 - $pow(1.0 - $pow(2.0, -LEAK_SHIFT), held));
+          if (narrow_rate(source.rate[ch])) begin
+            expect_db += $itor(BAND_GAIN_LOG - (OFFSET_9K6 - rssi_offset)) / 256.0;
+          end
 
           // Result of the DUT for this sample
           wait (expected.size() == 0);
