@@ -645,8 +645,12 @@ cannot expire inside a preamble. After a carrier estimate, it times out at
 the first symbol that is at least 2 x DOT_RUN symbols after the estimate has
 settled (DOT_RUN taken as 4 below 4) and at least 18 symbols after the last
 symbol that ends a run of DOT_RUN alternating decisions, unless a frame
-starts or such a run ends at that symbol. Such a timeout discards the estimate, so the next burst
-on the channel is acquired with an estimate of its own. When the timeout, or
+starts or such a run ends at that symbol. Such a timeout discards the
+estimate, so the next burst on the channel is acquired with an estimate of
+its own. The acquisition figures are measured with DOT_RUN at its reset
+value. The run must form after the estimate has settled, so with DOT_RUN
+above 12 a burst whose estimate lands late in its 32-symbol preamble can be
+lost. When the timeout, or
 the end of a frame, meets a pending change (section 9.2) that is then
 cancelled, the estimate is still discarded, within two symbols and 8 input
 beats of the cancellation, unless a frame starts first.
