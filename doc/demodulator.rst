@@ -656,21 +656,23 @@ preamble. h is kept in the step field of the row, which is not otherwise
 used in WAIT.
 
 The rise test covers a burst far above what the sums held before it, over a
-low noise floor or while the sums restart after a clear or a REACQ. The
-reference R is a slow average of P. Every sample in WAIT updates it after P
-as
+low noise floor or after a clear. The reference R is a slow average of the
+power, and every sample updates it as
 
-    R' = R + floor(P / 64) - floor(R / 64),
+    R' = R + floor(X / 64) - floor(R / 64),
 
-a time constant of 16 symbols (``EST_REFERENCE_LEAK``), and no estimate is
-taken on a sample with P > 2 R (``EST_RISE``). R is zero after a clear,
-after a REACQ that restarts the channel and outside WAIT. On the leading
-tail P climbs faster than R can follow, so the estimate waits until the
-preamble has held the sums for long enough. After a restart R trails P for
-about 11 symbols. A burst at 10 dB Eb/N0 arrives over noise that already
-holds the AGC at its level, so P rises little above R and the landing of
-section 10.1 moves by 0.2 symbols or less. R is 23 bits, unsigned, and has
-its own field in the row.
+with X = P in WAIT, taken after the update of P, and X = 16 abs(z0)^2 in the
+other states, a time constant of 16 symbols (``EST_REFERENCE_LEAK``). No
+estimate is taken on a sample with P > 2 R (``EST_RISE``). A clear sets R to
+zero, and a REACQ leaves it as it is, so the sums of a channel that restarts
+between two bursts at one level start from zero below an R at that level and
+the second burst is not held. On the leading tail P climbs faster than R can
+follow, and the estimate waits until the preamble has held the sums long
+enough. After a clear R trails P for about 15 symbols on a steady input. A
+burst at 10 dB Eb/N0 arrives over noise that already holds the AGC at its
+level, so P rises little above R and the landing of section 10.1 moves by
+0.2 symbols or less. R is 23 bits, unsigned, and has its own field in the
+row.
 
 A coherent sample moves the channel to SOLVE. The next three samples of the
 channel compute the angles from the held sums, and the third of them carries

@@ -392,24 +392,30 @@ module mtk_freq_est #(
   // ==========================================================================
   // Power reference
   // ==========================================================================
-  // R' = R + floor(P / 64) - floor(R / 64) in WAIT, zero in the other states
-  // and after a restart. The sample rises when P > 2 R.
+  // R' = R + floor(X / 64) - floor(R / 64), X = P in WAIT and 16 abs(z0)^2
+  // in the other states, zero after a clear. The sample rises when P > 2 R.
   reg [POWER_W-1:0] reference_row_reg;
   reg [POWER_W-1:0] reference_leak_reg;
+  reg [POWER_W-1:0] quarter_power_reg;
   reg [POWER_W-1:0] reference_reg;
   reg               rising_reg;
 
   always @(posedge clk) begin
     if (stage[1]) begin
-      reference_row_reg <= bank_rd_data[REFERENCE_LSB+:POWER_W];
+      reference_row_reg <= clear_reg ? {POWER_W{1'b0}} : bank_rd_data[REFERENCE_LSB+:POWER_W];
     end
     if (stage[2]) begin
-      reference_leak_reg <= restart_reg ? {POWER_W{1'b0}} :
-          reference_row_reg - {{REFERENCE_SHIFT{1'b0}}, reference_row_reg[POWER_W-1:REFERENCE_SHIFT]};
+      reference_leak_reg <= reference_row_reg -
+          {{REFERENCE_SHIFT{1'b0}}, reference_row_reg[POWER_W-1:REFERENCE_SHIFT]};
+    end
+    if (stage[6]) begin
+      quarter_power_reg <= {
+        {(POWER_W - POWER_TERM_W + 2) {1'b0}}, term_re_reg[POWER_TERM_W-1:2]
+      };
     end
     if (stage[7]) begin
-      reference_reg <= waiting ? reference_leak_reg +
-          {{REFERENCE_SHIFT{1'b0}}, power_reg[POWER_W-1:REFERENCE_SHIFT]} : {POWER_W{1'b0}};
+      reference_reg <= reference_leak_reg + (waiting ?
+          {{REFERENCE_SHIFT{1'b0}}, power_reg[POWER_W-1:REFERENCE_SHIFT]} : quarter_power_reg);
     end
     if (stage[8]) begin
       rising_reg <= {1'b0, power_reg} > {reference_reg, 1'b0};

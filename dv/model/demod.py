@@ -309,7 +309,8 @@ class Demodulator:
         self.est_sums[restart] = 0.0
         self.est_count[restart] = 0
         self.est_hold[restart] = 0
-        self.est_reference[restart] = 0.0
+        if clear:
+            self.est_reference[mask] = 0.0
         self.est_settle[mask] = 0
         self.settling[mask] = False
 
@@ -504,8 +505,8 @@ class Demodulator:
         # leading tail of a burst far above what the sums held before it, and
         # the tail rings at the band edge.
         power_sum = self.est_sums[:, 3].real
-        self.est_reference[waiting] += ((power_sum[waiting] - self.est_reference[waiting])
-                                        * s["reference_leak"])
+        level = np.where(waiting, power_sum, power)
+        self.est_reference += (level - self.est_reference) * s["reference_leak"]
         quiet = waiting & (self.est_count >= s["min_count"]) & (power_sum < s["min_power"])
         self.est_hold[quiet] = s["hold"]
         ticking = waiting & ~quiet & (self.est_hold > 0) & (self.index % 4 == 0)

@@ -224,6 +224,8 @@ class Estimator:
         self.step = 0
         self.hold = 0
         self.guard = False
+        self.reference = 0
+        self.rising = False
         self.zero()
 
     def zero(self):
@@ -232,8 +234,6 @@ class Estimator:
         self.c16 = [0, 0]
         self.t = [0, 0]
         self.p = 0
-        self.reference = 0
-        self.rising = False
 
     def sample(self, flags, sidx, rate, x, lag1, lag4, lag16):
         """x is z0 and the lags z1, z4 and z16 of the sample."""
@@ -245,6 +245,8 @@ class Estimator:
             self.hold = 0
             self.guard = not flags & CLR
             self.zero()
+        if flags & CLR:
+            self.reference = 0
         if flags & TRACK:
             self.state = IDLE
 
@@ -252,6 +254,7 @@ class Estimator:
             self.update(sidx, rate, x, lag1, lag4, lag16)
             self.reference += (self.p >> REFERENCE_SHIFT) - (self.reference >> REFERENCE_SHIFT)
             self.rising = self.p > 2 * self.reference
+            assert self.reference < (1 << POWER_W)
             if self.count >= EST_COUNT and self.p < EST_POWER:
                 self.hold = EST_HOLD
             elif self.hold > 0 and sidx % 4 == 0:
@@ -260,7 +263,9 @@ class Estimator:
                 self.state = SOLVE
                 self.step = 0
             return 0, 1, 0, 0, 0
-        self.reference = 0
+        # Outside WAIT R follows 16 abs(z0)^2
+        power = x[0] * x[0] + x[1] * x[1]
+        self.reference += (power >> 2) - (self.reference >> REFERENCE_SHIFT)
         if self.state == SOLVE:
             if self.step < SOLVE_SAMPLES - 1:
                 self.step += 1
@@ -525,15 +530,25 @@ TAIL_EBN0 = 30.0
 
 def tail_set(seed, streams):
     """Strong bursts over a low noise floor, after a long floor, shortly
-    after a clear and shortly after a restarting reacquire."""
+    after a clear and shortly after a restarting reacquire, and bursts back
+    to back whose reacquire falls in the preamble of the second."""
     rng = np.random.default_rng(seed)
     out = [Stream() for _ in range(streams)]
-    for k in range(6 * streams):
+    for k in range(8 * streams):
         rate = k % 3
         stream = out[(k // 3) % streams]
         offset = rng.uniform(-1.0, 1.0) * min(2400.0, RATES[rate])
         ppm = rng.uniform(-100.0, 100.0)
-        kind = (k // 3) % 3
+        kind = (k // 3) % 4
+        truth, bound = truth_units(offset), bound_units(rate, BOUND_NOISY)
+        if kind == 3:
+            samples = segment_signal(rng, rate, 40, 48, -offset, ppm, TAIL_EBN0, LEVEL)
+            stream.play(rate, samples, CLR, truth_units(-offset), bound)
+            lead = int(rng.integers(0, 8))
+            samples = segment_signal(rng, rate, lead, 48, offset, ppm, TAIL_EBN0, LEVEL)
+            reacquire = lead + SPS * int(rng.integers(0, 5))
+            stream.play(rate, samples, 0, truth, bound, extra={reacquire: REACQ})
+            continue
         if kind == 0:
             lead, flags = int(rng.integers(200, 300)), CLR
         elif kind == 1:
@@ -542,7 +557,7 @@ def tail_set(seed, streams):
             lead, flags = int(rng.integers(0, 24)), REACQ if stream.lines else CLR
         samples = segment_signal(rng, rate, lead + TAIL_SPAN * SPS, 48, offset, ppm, TAIL_EBN0,
                                  LEVEL, span=TAIL_SPAN)
-        stream.play(rate, samples, flags, truth_units(offset), bound_units(rate, BOUND_NOISY))
+        stream.play(rate, samples, flags, truth, bound)
         # A reacquire restarts the channel only after its estimate
         if stream.model.state == WAIT:
             stream.play(rate, [(0, 0)] * 8, CLR)
