@@ -321,7 +321,8 @@ count.
        derotator together.
      - medium
      - The bank lowers the wrapper's limit to 1,024 bits and is placed in
-       one 256 x 32 macro. Every other bank keeps its mapping, and no
+       one 256-word macro (256 x 64 with the row of section 3.5 of the
+       algorithm document). Every other bank keeps its mapping, and no
        other context bank is in flip-flops at 128 channels.
      - ``make synth`` (per-unit figures in the README),
        ``burst_det/exact_model_full_bank``, ``top/squelch_0`` to ``_2``
@@ -567,3 +568,171 @@ those of ``make ds-model``, and tests are named ``top_ds/name`` (top level) and
      - low
      - Stated with D15 and asserted in the context engine's checker.
      - ``ctx_engine/clear_at_commit_4ch``, ``command_in_commit_4ch``
+
+6 Estimate, blanking and header review
+======================================
+
+Five rules of Mintaka-RX were changed together: the frame synchronizer's
+search timeout after a carrier estimate, the estimator's rise test, the AGC's
+blanking of impulses longer than the hold, the burst detector's in-band power
+and RSSI, and the PLL's EVM reference. The blanking and timeout rules, and
+then the rise test and the RSSI, were reviewed in the same way as the plan,
+from the requirements and the changed documents alone, by working cases
+through them beat by beat and symbol by symbol. The claims that held were
+the blanking of impulses of exactly 8 and 9 beats, a clear or TRACK inside a
+blanked stretch, the false-start budget with the new bounds, the search
+timeout at DOT_RUN 4 and SYNC_ERR 3 and in inverted polarity, the word
+lengths of the estimator's reference R, the noise reading of the lag-one
+term within 1.25 Rs, and the squelch's 3 dB hysteresis. Models are those of
+``dv/model/pairs_model.py`` and ``dv/model/run_rssi.py``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 33
+     - A search timeout R + 4 symbols after SETTLE: at 9.6 kbaud with
+       R = 8, one decision error 6 symbols after SETTLE delays the dotting
+       run to symbol 29, the search times out at 27 and its REACQ clears
+       the carrier of a frame whose sync word would end at 47.
+     - medium
+     - The bound after SETTLE is 2R symbols, so an error anywhere among
+       the first R symbols after SETTLE still leaves room for the run, and
+       a symbol with D(n) set never times out.
+     - ``frame_sync/settled_edges`` (error at S + R for R = 4, 8, 15),
+       ``pairs_model.py``
+   * - 34
+     - The bound of 18 symbols after the last dotting symbol falls on the
+       symbol at which a frame with its last two preamble bits wrong finds
+       its sync word, and the text did not say which wins.
+     - medium
+     - Sync found wins at that symbol and raises TRACK only. The timer's
+       description gives both bounds exactly.
+     - ``frame_sync/settled_edges`` (sync found and REACQ at the end of
+       the slack)
+   * - 35
+     - A REACQ from a search timeout or a frame end meets a pending rate
+       change, so CONFIG is sent in its place. Software cancels the change,
+       no clear follows, and the stale estimate stays until the next frame
+       ends.
+     - medium
+     - A REACQ raised while CFGPEND is set is kept in the synchronizer's
+       row (in the INV bit, unused outside a frame) and sent again at every
+       symbol with CFGPEND low until the tag carries it.
+     - ``frame_sync/owed_reacq``
+   * - 36
+     - Eight beats clipped at I = Q = -2048 give x = 2^23 each, and the
+       stretch sum of x / 8 wraps its 23 bits to zero, so the step loads
+       P = 0.
+     - medium
+     - A beat of 2^23 enters the stretch sum as 2^23 - 1. The algorithm
+       document states the fields that the stretch shares with the low-beat
+       run.
+     - ``agc/step_clipped``, ``agc/step_clipped_tracking``,
+       ``agc/exact_model``
+   * - 37
+     - The cost of a step was stated as 9 to 11 beats, but a 2.4 kbaud
+       preamble whose envelope dips for 3 beats ends a stretch and starts
+       another (19 beats blanked), and an impulse inside a step costs 17.
+     - low
+     - None to the rule. The algorithm document, section 3.2, states the
+       worst cases from the model.
+     - None, a stated figure
+   * - 38
+     - The blanking floor was said to keep an empty channel from blanking
+       its first beats, but the threshold on the floor is -51 dBFS, so
+       noise at -40 dBFS after a clear is taken as a step.
+     - low
+     - None to the rule. Section 3.2 states what happens.
+     - None, a stated behaviour
+   * - 39
+     - A lone noise-free burst at 9.6 kbaud was delivered in 92 % of cases
+       in the model, because its estimate could land too late for a
+       dotting run.
+     - medium
+     - None of its own. With the other changes of this section in the
+       model, the case is delivered at 100 % of 200 bursts.
+     - ``pairs_model.py`` (case without a first burst),
+       ``top/est_stale_clean_0``
+   * - 40
+     - With DOT_RUN of 13 to 15 the run must form within the few preamble
+       symbols left after a late estimate, so about one burst in ten is
+       lost at 15.
+     - low
+     - None. The interface datasheet, section 9.3, states it.
+     - None, a stated limit
+   * - 41
+     - The datasheet's header bounds held "with impulses that the receiver
+       blanks" without saying which those are.
+     - low
+     - The datasheet, section 6.4, states them: up to 8 beats while the
+       channel searches, any length in a frame.
+     - ``top/impulse_long``, ``top/impulse_long_one``,
+       ``top/impulse_long_preamble``
+   * - 42
+     - The rise test zeroed the estimator's reference R at every restart,
+       so P <= 2R first held 15 symbols (17 at 9.6 kbaud) after the REACQ
+       that follows a frame's END. The second of two bursts 0 to 4 symbols
+       apart at 10 dB Eb/N0 landed at symbol 18 to 22 and lost its dotting
+       run: 93 % delivered at 9.6 kbaud and 97 % at 4.8 kbaud in the model.
+     - high
+     - R runs across a REACQ and only a clear zeroes it: 100 % at every
+       rate. A burst less than 4 symbols after a clear is still delivered
+       in 95 to 97 % of the model's runs (listed in the known issues).
+     - ``freq_est`` unit tail set (back-to-back pairs with the REACQ 0 to
+       4 symbols into the second preamble), ``top/b2b_opposite``
+   * - 43
+     - The row widths and parameter tables of the algorithm and
+       microarchitecture documents still gave the old burst, estimator and
+       PLL rows, and section 10.3 the squelch figures of the detector
+       without the lag-one term.
+     - low
+     - The tables give the rows as built, and section 10.3 was measured
+       again.
+     - ``make demod-model``
+   * - 44
+     - Header RSSI beside a neighbour 10 dB above, and at 4 dB Es/N0 on a
+       few frames in several hundred, lies outside the datasheet's 2 dB
+       bound in the algorithm document's own measurements.
+     - medium
+     - None yet. Listed in the known issues.
+     - ``top/adjacent_strong``, ``top/awgn_ebn0_4``, ``top/awgn_ebn0_6``
+       (listed)
+   * - 45
+     - With the Mintaka-DS averages (leak 2^-8 and 2^-10) the gain
+       average A and the power B need 19 and 30 bits, more than the widths
+       the document gave.
+     - medium
+     - The RTL already sized them from its parameters. The algorithm
+       documents now give the widths of each build.
+     - ``burst_det/extremes_ds``, ``burst_det/exact_model_ds``,
+       ``top_ds/ds_hdr_rssi_low``
+   * - 46
+     - After a clear the AGC blanks the first beats of noise above
+       -51 dBFS at the gain of its empty state, and the gain average
+       started from that gain, so RSSI read 34 dB low at first and 3 dB
+       low after 22 symbols.
+     - low
+     - The gain average restarts from each sample's own gain while the
+       power average is zero.
+     - ``burst_det/clear_step``, ``burst_det/clear_step_ds``
+   * - 47
+     - An impulse longer than 8 beats in acquisition mode loads P, and the
+       low beats after it pass at a gain about 40 dB low, which lifts the
+       32-sample gain average and so RSSI by several dB.
+     - low
+     - None. The AGC hands on no mark of blanked or low beats. Section 3.4
+       states the limit.
+     - None, a stated limit
+   * - 48
+     - The datasheet, section 9.3, gave the RSSI band as the channel's
+       4-sps band and one time constant.
+     - low
+     - Section 9.3 gives the 1.25 Rs band, both averages and the rise after
+       an enable.
+     - ``burst_det/clear_step``
