@@ -37,6 +37,8 @@ module mtk_burst_det #(
   localparam AVG_W = ((LAG != 0) ? 21 : 20) + LEAK_SHIFT;
   localparam GAIN_W = 11;
   localparam MSB_W = 5;
+  localparam integer AVG_TOP_INT = AVG_W - 1;
+  localparam [MSB_W-1:0] AVG_TOP = AVG_TOP_INT[MSB_W-1:0];
   localparam MANT_W = 4;
   localparam CODE_W = `MTK_RSSI_W;
   localparam RSSI_W = `MTK_RSSI_W;
@@ -61,9 +63,13 @@ module mtk_burst_det #(
   // bits of a longer average
   localparam signed [SUM_W-1:0] FULL_SCALE_LOG = 18'sd19265;
   localparam signed [SUM_W-1:0] LAG_GAIN_LOG = 18'sd1357;
-  localparam signed [SUM_W-1:0] FRACTION_LOG = (LEAK_SHIFT - 6) * LOG2_STEP;
+  localparam integer FRACTION_BITS = LEAK_SHIFT - 6;
+  localparam integer OFFSET_9K6_INT = OFFSET_9K6;
+  localparam signed [SUM_W-1:0] FRACTION_COUNT = FRACTION_BITS[SUM_W-1:0];
+  localparam signed [SUM_W-1:0] OFFSET_9K6_LOG = OFFSET_9K6_INT[SUM_W-1:0];
+  localparam signed [SUM_W-1:0] FRACTION_LOG = FRACTION_COUNT * LOG2_STEP;
   localparam signed [SUM_W-1:0] FULL_SCALE_LOG_LAG = FULL_SCALE_LOG + LAG_GAIN_LOG + FRACTION_LOG;
-  localparam signed [SUM_W-1:0] FULL_SCALE_LOG_9K6 = OFFSET_9K6 + FRACTION_LOG;
+  localparam signed [SUM_W-1:0] FULL_SCALE_LOG_9K6 = OFFSET_9K6_LOG + FRACTION_LOG;
   localparam signed [SUM_W-1:0] HALF = 18'sd128;
   localparam signed [SUM_W-1:0] RSSI_MAX = 18'sd127;
   localparam signed [SUM_W-1:0] RSSI_MIN = -18'sd128;
@@ -366,7 +372,7 @@ module mtk_burst_det #(
 
   // Only the four bits below the leading one are used
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [AVG_W+MANT_W-1:0] avg_norm = {avg_next_reg, {MANT_W{1'b0}}} << (AVG_W - 1 - msb);
+  wire [AVG_W+MANT_W-1:0] avg_norm = {avg_next_reg, {MANT_W{1'b0}}} << (AVG_TOP - msb);
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg [MSB_W-1:0] msb_reg;
