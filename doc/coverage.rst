@@ -294,13 +294,12 @@ File                       Points                    Reason
 ``mtk_mult.v``             Body of ``row_offset``    The function only sets
                                                      the ``OFFSET`` constant
                                                      during elaboration
-``mtk_burst_det.v``        Both limits of the RSSI   The sum lies between
-                           saturation                -127 and +45 dB for every
-                                                     gain code, average and
-                                                     rate
-                                                     (leading one at most 24,
-                                                     gain exponent field at
-                                                     most 15)
+``mtk_burst_det.v``        Upper limit of the RSSI   B is at most the full
+                           saturation                scale of the AGC output
+                                                     and the gain term lies
+                                                     within -20.9 and
+                                                     +50.9 dB, so the sum
+                                                     stays below +60 dB
 ``mtk_dd_pll.v``           Both limits of the EVM    The deviation lies
                            sample ``evm_re``         between -65535 and
                                                      +32768, because
@@ -336,15 +335,13 @@ has been shown to be unreachable.
 5 Results
 =========
 
-The figures below were measured by ``make coverage`` as the coverage step
-of ``make ci``, on a clean clone of the committed design with eight cores.
-The step took 1,303 s, and its simulations 7,816 s of processor time. Every
-build and run of the set completed, and both totals meet the 90 % target.
-``clear_at_commit_8ch`` of the context engine is left out of the set,
-because Verilator's random sequence at seed 52 misses one of the
-commit-cycle cases that the test requires; it passes in the simulator. The
-Mintaka-RX figures are measured afresh, because the reused modules gained
-the Mintaka-DS parameters.
+The figures below were measured by ``make coverage`` on a clean clone of the
+committed design with eight cores. The step took 445 s, and its simulations
+2,454 s of processor time. Every build and run of the set completed, and both
+totals meet the 90 % target. ``clear_at_commit_8ch`` of the context engine
+is left out of the set, because Verilator's random sequence at seed 52
+misses one of the commit-cycle cases that the test requires; it passes in
+the simulator.
 
 The figures per unit are listed below.
 
@@ -353,14 +350,14 @@ Unit                       Lines         Lines %  Branches      Branches %
 =========================  ============  =======  ============  ==========
 Input scheduler            10 of 10      100.0    22 of 22      100.0
 Context engine             45 of 45      100.0    78 of 78      100.0
-AGC                        66 of 66      100.0    52 of 52      100.0
-Burst detector             51 of 51      100.0    36 of 36      100.0
+AGC                        68 of 68      100.0    62 of 62      100.0
+Burst detector             54 of 54      100.0    53 of 53      100.0
 Derotator and decimator    327 of 327    100.0    72 of 72      100.0
 Filter array               120 of 120    100.0    76 of 76      100.0
-Carrier estimator          121 of 121    100.0    138 of 138    100.0
+Carrier estimator          122 of 122    100.0    150 of 150    100.0
 FLL and timing recovery    207 of 211    98.1     102 of 106    96.2
-Decision-feedback PLL      134 of 134    100.0    165 of 168    98.2
-Frame synchronizer         43 of 45      95.6     76 of 76      100.0
+Decision-feedback PLL      136 of 136    100.0    177 of 180    98.3
+Frame synchronizer         43 of 45      95.6     80 of 80      100.0
 Frame output               62 of 62      100.0    72 of 72      100.0
 Registers                  118 of 118    100.0    172 of 172    100.0
 Top level                  none          none     none          none
@@ -370,13 +367,13 @@ DS candidates              117 of 117    100.0    79 of 80      98.8
 DS code search             none          none     none          none
 DS tracking unit           187 of 193    96.9     251 of 254    98.8
 DS top level               7 of 7        100.0    12 of 12      100.0
-Mintaka-RX units           1304 of 1310  99.5     1061 of 1068  99.3
+Mintaka-RX units           1312 of 1318  99.5     1116 of 1123  99.4
 Mintaka-DS units           621 of 629    98.7     390 of 394    99.0
-Total                      1925 of 1939  99.3     1451 of 1462  99.2
+Total                      1933 of 1947  99.3     1506 of 1517  99.3
 =========================  ============  =======  ============  ==========
 
 All 27 frame bins were hit, over 231 frames of the 46 passed Mintaka-RX
-top-level tests. The cover properties of the checkers were hit at 24 of 27
+top-level tests. The cover properties of the checkers were hit at 25 of 28
 points. The three missed are the APB access completed after reset, and the
 output stream's transfer after reset and beat offered in reset. Every
 exclusion of section 4 matched points, and none of them was reached.
