@@ -219,6 +219,16 @@ module tb_frame_sync #(
     end
   endtask
 
+  // Symbols with SETTLE set, each keeping the search busy
+  task automatic add_settling(int ch, int count, bit data, bit sq);
+    for (int k = 0; k < count; k++) begin
+      sym_t s = idle_symbol(data, sq);
+      s.settle = 1'b1;
+      s.busy   = 1;
+      stream[ch].push_back(s);
+    end
+  endtask
+
   // Idle symbols after a rejected sync word, while the search still runs
   task automatic add_idle_searching(int ch, int count);
     add_idle(ch, count, 1'b0);
@@ -777,12 +787,7 @@ module tb_frame_sync #(
     // channel 0: squelch closed, five settling symbols start the search, which
     // times out with REACQ after the last of them
     add_idle(0, 3, 1'b0);
-    for (int k = 0; k < 5; k++) begin
-      sym_t s = idle_symbol(1'b0, 1'b0);
-      s.settle = 1'b1;
-      s.busy   = 1;
-      stream[0].push_back(s);
-    end
+    add_settling(0, 5, 1'b0, 1'b0);
     for (int k = 0; k < wait_symbols; k++) begin
       sym_t s = idle_symbol(k % 3 == 0, 1'b0);
       s.busy = (k < wait_symbols - 1) ? 1 : 0;
@@ -799,12 +804,7 @@ module tb_frame_sync #(
       s.busy = 1;
       stream[1].push_back(s);
     end
-    for (int k = 0; k < 5; k++) begin
-      sym_t s = idle_symbol(1'b0, 1'b1);
-      s.settle = 1'b1;
-      s.busy   = 1;
-      stream[1].push_back(s);
-    end
+    add_settling(1, 5, 1'b0, 1'b1);
     for (int k = 0; k < 60; k++) begin
       sym_t s = idle_symbol(k % 3 == 0, 1'b1);
       s.busy = (k == wait_symbols - 1) ? 0 : 1;
@@ -886,12 +886,7 @@ module tb_frame_sync #(
     for (int ch = 0; ch < N; ch++) begin
       set_config(ch, dot_run[ch], 1);
       add_idle(ch, 2 + ch, 1'b0);
-      for (int k = 0; k < 3; k++) begin
-        sym_t s = idle_symbol(1'b0, 1'b0);
-        s.settle = 1'b1;
-        s.busy   = 1;
-        stream[ch].push_back(s);
-      end
+      add_settling(ch, 3, 1'b0, 1'b0);
     end
 
     // channels 0 and 3: no dotting run after SETTLE, R of 4 and 15
@@ -943,12 +938,7 @@ module tb_frame_sync #(
     for (int ch = 0; ch < N; ch++) begin
       set_config(ch, dot_run[ch], 1);
       add_idle(ch, 2 + ch, 1'b0);
-      for (int k = 0; k < 3; k++) begin
-        sym_t s = idle_symbol(1'b1, 1'b1);
-        s.settle = 1'b1;
-        s.busy   = 1;
-        stream[ch].push_back(s);
-      end
+      add_settling(ch, 3, 1'b1, 1'b1);
     end
 
     // channels 0 to 2: the first preamble bit repeats the last settling one
@@ -977,12 +967,7 @@ module tb_frame_sync #(
     for (int ch = 0; ch < 2; ch++) begin
       set_config(ch, 8, 1);
       add_idle(ch, 2 + ch, 1'b0);
-      for (int k = 0; k < 3; k++) begin
-        sym_t s = idle_symbol(1'b0, 1'b1);
-        s.settle = 1'b1;
-        s.busy   = 1;
-        stream[ch].push_back(s);
-      end
+      add_settling(ch, 3, 1'b0, 1'b1);
       first = stream[ch].size();
       add_frame(ch, payload, 1'b0, 1'b0, 2, 2 * ch, 2, sync_at);
       if (ch == 1) begin
@@ -1019,12 +1004,7 @@ module tb_frame_sync #(
     // channels 0 and 2: settled search timing out with a change pending
     for (int ch = 0; ch < N; ch += 2) begin
       add_idle(ch, 2 + ch, 1'b0);
-      for (int k = 0; k < 3; k++) begin
-        sym_t s = idle_symbol(1'b0, 1'b0);
-        s.settle = 1'b1;
-        s.busy   = 1;
-        stream[ch].push_back(s);
-      end
+      add_settling(ch, 3, 1'b0, 1'b0);
       for (int k = 1; k <= wait_symbols; k++) begin
         sym_t s = idle_symbol(k % 3 == 1, 1'b0);
         s.busy    = (k < wait_symbols) ? 1 : 0;
@@ -1251,12 +1231,7 @@ module tb_frame_sync #(
     end
     for (int ch = 1; ch < N; ch += 2) begin
       add_idle(ch, 2 + ch, 1'b0);
-      for (int k = 0; k < 3; k++) begin
-        sym_t s = idle_symbol(1'b0, 1'b0);
-        s.settle = 1'b1;
-        s.busy   = 1;
-        stream[ch].push_back(s);
-      end
+      add_settling(ch, 3, 1'b0, 1'b0);
       for (int k = 0; k < wait_symbols; k++) begin
         sym_t s = idle_symbol(k % 3 == 0, 1'b0);
         s.busy = (k < wait_symbols - 1) ? 1 : 0;
