@@ -39,6 +39,9 @@ module mtk_ds_cand #(
   localparam LOOKS_W = `MTK_DS_LOOKS_W;
   localparam FILL_W = `MTK_DS_FILL_W;
   localparam FLOOR_W = `MTK_DS_FLOOR_W;
+  localparam FLOOR_HELD_W = `MTK_DS_FLOOR_HELD_W;
+  localparam POWER_HELD_W = `MTK_DS_POWER_HELD_W;
+  localparam SUM_HELD_W = `MTK_DS_SUM_HELD_W;
   localparam ENERGY_W = `MTK_DS_ENERGY_W;
   localparam THRESH_W = `MTK_DS_THRESH_W;
   localparam ROW_W = `MTK_DS_ROW_W;
@@ -192,14 +195,14 @@ module mtk_ds_cand #(
   genvar slot;
   generate
     for (slot = 0; slot < CANDS; slot = slot + 1) begin : g_snap
-      // Sum, looks and the even part are not needed for matching
+      // Sum and the even part are not needed for matching
       /* verilator lint_off UNUSEDSIGNAL */
       wire [CAND_W-1:0] snap_record = rd_data[CAND_LSB+slot*CAND_W+:CAND_W];
       /* verilator lint_on UNUSEDSIGNAL */
 
       always @(posedge clk) begin
         if (pipe_reg[SNAP_TAKE]) begin
-          snap_match_reg[slot] <= snap_record[`MTK_DS_CAND_VALID] &&
+          snap_match_reg[slot] <= (snap_record[`MTK_DS_CAND_LOOKS] != {LOOKS_W{1'b0}}) &&
                                   (snap_record[`MTK_DS_CAND_PHASE] == stream_phase_reg);
           snap_bin_reg[slot*BIN_W+:BIN_W] <= snap_record[`MTK_DS_CAND_BIN];
         end
@@ -254,8 +257,8 @@ module mtk_ds_cand #(
   wire                 row_half_open = row_reg[`MTK_DS_ROW_HALF_OPEN];
   wire                 row_floor_ok = row_reg[`MTK_DS_ROW_FLOOR_OK];
   wire [   FILL_W-1:0] row_fill = row_reg[`MTK_DS_ROW_FILL];
-  wire [  FLOOR_W-1:0] row_floor = row_reg[`MTK_DS_ROW_FLOOR];
-  wire [  POWER_W-1:0] row_even_power = row_reg[`MTK_DS_ROW_EVEN_P];
+  wire [  FLOOR_W-1:0] row_floor = {{(FLOOR_W - FLOOR_HELD_W) {1'b0}}, row_reg[`MTK_DS_ROW_FLOOR]};
+  wire [  POWER_W-1:0] row_even_power = {{(POWER_W - POWER_HELD_W) {1'b0}}, row_reg[`MTK_DS_ROW_EVEN_P]};
   wire [    BIN_W-1:0] row_even_bin = row_reg[`MTK_DS_ROW_EVEN_K];
 
   wire [        CANDS-1:0] cand_valid;
@@ -269,12 +272,12 @@ module mtk_ds_cand #(
   generate
     for (field = 0; field < CANDS; field = field + 1) begin : g_fields
       wire [CAND_W-1:0] row_record = row_reg[CAND_LSB+field*CAND_W+:CAND_W];
-      assign cand_valid[field]                  = row_record[`MTK_DS_CAND_VALID];
+      assign cand_valid[field]                  = (row_record[`MTK_DS_CAND_LOOKS] != {LOOKS_W{1'b0}});
       assign cand_phase[field*PHASE_W+:PHASE_W] = row_record[`MTK_DS_CAND_PHASE];
       assign cand_bin[field*BIN_W+:BIN_W]       = row_record[`MTK_DS_CAND_BIN];
-      assign cand_sum[field*SUM_W+:SUM_W]       = row_record[`MTK_DS_CAND_SUM];
+      assign cand_sum[field*SUM_W+:SUM_W]       = {{(SUM_W - SUM_HELD_W) {1'b0}}, row_record[`MTK_DS_CAND_SUM]};
       assign cand_looks[field*LOOKS_W+:LOOKS_W] = row_record[`MTK_DS_CAND_LOOKS];
-      assign cand_even[field*POWER_W+:POWER_W]  = row_record[`MTK_DS_CAND_EVEN];
+      assign cand_even[field*POWER_W+:POWER_W]  = {{(POWER_W - POWER_HELD_W) {1'b0}}, row_record[`MTK_DS_CAND_EVEN]};
     end
   endgenerate
 
@@ -337,7 +340,7 @@ module mtk_ds_cand #(
   reg [        CANDS-1:0] looked;
   reg [  CANDS*SUM_W-1:0] sum_next;
   reg [CANDS*LOOKS_W-1:0] looks_next;
-  reg [CANDS*POWER_W-1:0] even_next;
+  reg [CANDS*POWER_HELD_W-1:0] even_next;
   reg [      POWER_W-1:0] look;
   reg [        SUM_W:0] sum_wide;
 
@@ -351,13 +354,13 @@ module mtk_ds_cand #(
       sum_wide = {1'b0, cand_sum[cand*SUM_W+:SUM_W]} + {{(SUM_W + 1 - POWER_W) {1'b0}}, look};
       sum_next[cand*SUM_W+:SUM_W] = cand_sum[cand*SUM_W+:SUM_W];
       looks_next[cand*LOOKS_W+:LOOKS_W] = cand_looks[cand*LOOKS_W+:LOOKS_W];
-      even_next[cand*POWER_W+:POWER_W] = {POWER_W{1'b0}};
+      even_next[cand*POWER_HELD_W+:POWER_HELD_W] = {POWER_HELD_W{1'b0}};
       if (looked[cand] && eval_odd_reg) begin
         sum_next[cand*SUM_W+:SUM_W] = sum_wide[SUM_W] ? SUM_MAX : sum_wide[SUM_W-1:0];
         looks_next[cand*LOOKS_W+:LOOKS_W] = cand_looks[cand*LOOKS_W+:LOOKS_W] + 1'b1;
       end
       if (looked[cand] && eval_even_reg) begin
-        even_next[cand*POWER_W+:POWER_W] = near_power[cand*POWER_W+:POWER_W];
+        even_next[cand*POWER_HELD_W+:POWER_HELD_W] = near_power[cand*POWER_W+:POWER_HELD_W];
       end
     end
   end
@@ -370,7 +373,7 @@ module mtk_ds_cand #(
   reg [        CANDS-1:0] looked_reg;
   reg [  CANDS*SUM_W-1:0] sum_reg;
   reg [CANDS*LOOKS_W-1:0] looks_reg;
-  reg [CANDS*POWER_W-1:0] even_reg;
+  reg [CANDS*POWER_HELD_W-1:0] even_reg;
   reg [      POWER_W-1:0] best_power_reg;
   reg [        BIN_W-1:0] best_bin_reg;
 
@@ -529,26 +532,24 @@ module mtk_ds_cand #(
     row_next[`MTK_DS_ROW_HALF_OPEN] = eval_even_reg;
     row_next[`MTK_DS_ROW_FLOOR_OK] = floor_ok_next_reg;
     row_next[`MTK_DS_ROW_FILL] = fill_next_reg;
-    row_next[`MTK_DS_ROW_FLOOR] = floor_next_reg;
+    row_next[`MTK_DS_ROW_FLOOR] = floor_next_reg[FLOOR_HELD_W-1:0];
     if (eval_even_reg) begin
-      row_next[`MTK_DS_ROW_EVEN_P] = best_power_reg;
+      row_next[`MTK_DS_ROW_EVEN_P] = best_power_reg[POWER_HELD_W-1:0];
       row_next[`MTK_DS_ROW_EVEN_K] = best_bin_reg;
     end
     for (cand = 0; cand < CANDS; cand = cand + 1) begin
       entry = {CAND_W{1'b0}};
       if (replace && (weak_index_reg == cand[INDEX_W-1:0])) begin
-        entry[`MTK_DS_CAND_VALID] = 1'b1;
         entry[`MTK_DS_CAND_PHASE] = phase_reg;
         entry[`MTK_DS_CAND_BIN] = best_bin_reg;
-        entry[`MTK_DS_CAND_SUM] = {{(SUM_W - POWER_W) {1'b0}}, best_power_reg};
+        entry[`MTK_DS_CAND_SUM] = {{(SUM_HELD_W - POWER_HELD_W) {1'b0}}, best_power_reg[POWER_HELD_W-1:0]};
         entry[`MTK_DS_CAND_LOOKS] = {{(LOOKS_W - 1) {1'b0}}, 1'b1};
       end else if (kept_reg[cand] && !empty) begin
-        entry[`MTK_DS_CAND_VALID] = 1'b1;
         entry[`MTK_DS_CAND_PHASE] = cand_phase[cand*PHASE_W+:PHASE_W];
         entry[`MTK_DS_CAND_BIN] = cand_bin[cand*BIN_W+:BIN_W];
-        entry[`MTK_DS_CAND_SUM] = sum_reg[cand*SUM_W+:SUM_W];
+        entry[`MTK_DS_CAND_SUM] = sum_reg[cand*SUM_W+:SUM_HELD_W];
         entry[`MTK_DS_CAND_LOOKS] = looks_reg[cand*LOOKS_W+:LOOKS_W];
-        entry[`MTK_DS_CAND_EVEN] = even_reg[cand*POWER_W+:POWER_W];
+        entry[`MTK_DS_CAND_EVEN] = even_reg[cand*POWER_HELD_W+:POWER_HELD_W];
       end
       row_next[CAND_LSB+cand*CAND_W+:CAND_W] = entry;
     end

@@ -73,24 +73,30 @@
 // ----------------------------------------------------------------------------
 // Search bank row, one per channel
 // ----------------------------------------------------------------------------
+// The floor, bin powers and sums are held in fewer bits than they are
+// computed with, which their values never exceed.
+`define MTK_DS_FLOOR_HELD_W   13
+`define MTK_DS_POWER_HELD_W   15
+`define MTK_DS_SUM_HELD_W     18
+
 `define MTK_DS_ROW_SEARCHING  0
 `define MTK_DS_ROW_HALF_OPEN  1
 `define MTK_DS_ROW_FLOOR_OK   2
 `define MTK_DS_ROW_FILL       9:3
-`define MTK_DS_ROW_FLOOR      29:10
-`define MTK_DS_ROW_EVEN_P     45:30
-`define MTK_DS_ROW_EVEN_K     52:46
-`define MTK_DS_ROW_CAND_LSB   53
-`define MTK_DS_ROW_W          477
+`define MTK_DS_ROW_FLOOR      22:10
+`define MTK_DS_ROW_EVEN_P     37:23
+`define MTK_DS_ROW_EVEN_K     44:38
+`define MTK_DS_ROW_CAND_LSB   45
+`define MTK_DS_ROW_W          445
 
-// Candidate record at MTK_DS_ROW_CAND_LSB + i x MTK_DS_CAND_W
-`define MTK_DS_CAND_VALID     0
-`define MTK_DS_CAND_PHASE     7:1
-`define MTK_DS_CAND_BIN       14:8
-`define MTK_DS_CAND_SUM       33:15
-`define MTK_DS_CAND_LOOKS     36:34
-`define MTK_DS_CAND_EVEN      52:37
-`define MTK_DS_CAND_W         53
+// Candidate record at MTK_DS_ROW_CAND_LSB + i x MTK_DS_CAND_W. A record is
+// valid when its count of looks is not zero.
+`define MTK_DS_CAND_PHASE     6:0
+`define MTK_DS_CAND_BIN       13:7
+`define MTK_DS_CAND_SUM       31:14
+`define MTK_DS_CAND_LOOKS     34:32
+`define MTK_DS_CAND_EVEN      49:35
+`define MTK_DS_CAND_W         50
 
 // ----------------------------------------------------------------------------
 // Channel states, held by the tracking unit

@@ -10,6 +10,7 @@ module mtk_ds_cand_checker #(
     parameter ROW_READ = 15,
     parameter WRITE = 29,
     parameter PREP = 17,
+    parameter LOOK = 18,
     parameter DECIDE = 28
 ) (
     input wire                                    clk,
@@ -37,13 +38,24 @@ module mtk_ds_cand_checker #(
     input wire [`MTK_DS_CANDS*`MTK_DS_PHASE_W-1:0] row_phase,
     input wire [  `MTK_DS_CANDS*`MTK_DS_BIN_W-1:0] row_bin,
     input wire [               `MTK_DS_CANDS-1:0] snap_match,
-    input wire [  `MTK_DS_CANDS*`MTK_DS_BIN_W-1:0] snap_bin
+    input wire [  `MTK_DS_CANDS*`MTK_DS_BIN_W-1:0] snap_bin,
+    input wire [             `MTK_DS_FLOOR_W-1:0] floor_next,
+    input wire [             `MTK_DS_POWER_W-1:0] best_power,
+    input wire                                    replace,
+    input wire [               `MTK_DS_CANDS-1:0] looked,
+    input wire [`MTK_DS_CANDS*`MTK_DS_POWER_W-1:0] near_power,
+    input wire [               `MTK_DS_CANDS-1:0] kept,
+    input wire [ `MTK_DS_CANDS*`MTK_DS_SUM_W-1:0] sums,
+    input wire [`MTK_DS_CANDS*`MTK_DS_LOOKS_W-1:0] looks
 );
 
   localparam CANDS = `MTK_DS_CANDS;
   localparam PHASE_W = `MTK_DS_PHASE_W;
   localparam BIN_W = `MTK_DS_BIN_W;
   localparam HYP_W = `MTK_SIDX_W - 1;
+  localparam POWER_W = `MTK_DS_POWER_W;
+  localparam SUM_W = `MTK_DS_SUM_W;
+  localparam LOOKS_W = `MTK_DS_LOOKS_W;
 
   default clocking @(posedge clk);
   endclocking
@@ -179,6 +191,39 @@ module mtk_ds_cand_checker #(
   assert property (pipe[DECIDE + 1] && m_det |-> $past(strong_found))
   else $error("mtk_ds_cand: detection without an eligible candidate at %0t", $time);
 
+  // ==========================================================================
+  // Values within the widths of the row
+  // ==========================================================================
+  reg [CANDS-1:0] even_wide;
+  reg [CANDS-1:0] record_wide;
+  integer record;
+
+  always @(*) begin
+    for (record = 0; record < CANDS; record = record + 1) begin
+      even_wide[record] = looked[record] &&
+          (near_power[record*POWER_W+:POWER_W] >= (1 << `MTK_DS_POWER_HELD_W));
+      record_wide[record] = kept[record] &&
+          ((sums[record*SUM_W+:SUM_W] >= (1 << `MTK_DS_SUM_HELD_W)) ||
+           (looks[record*LOOKS_W+:LOOKS_W] == '0));
+    end
+  end
+
+  a_floor_held :
+  assert property (pipe[DECIDE] |-> floor_next < (1 << `MTK_DS_FLOOR_HELD_W))
+  else $error("mtk_ds_cand: floor %0d above the row field at %0t", floor_next, $time);
+
+  a_power_held :
+  assert property (pipe[DECIDE] && (eval_even || replace) |-> best_power < (1 << `MTK_DS_POWER_HELD_W))
+  else $error("mtk_ds_cand: bin power %0d above the row field at %0t", best_power, $time);
+
+  a_even_held :
+  assert property (pipe[LOOK] && eval_even |-> even_wide == '0)
+  else $error("mtk_ds_cand: even look above the row field at %0t", $time);
+
+  a_record_held :
+  assert property (pipe[DECIDE] |-> record_wide == '0)
+  else $error("mtk_ds_cand: kept candidate with a sum above its field or no look at %0t", $time);
+
   a_handoff_zero :
   assert property (m_valid && !m_det |-> {m_det_phase, m_det_bin, m_det_sum, m_det_looks, m_det_floor} == '0)
   else $error("mtk_ds_cand: handoff fields not zero at %0t", $time);
@@ -192,6 +237,7 @@ bind mtk_ds_cand mtk_ds_cand_checker #(
     .ROW_READ    (ROW_READ),
     .WRITE       (WRITE),
     .PREP        (PREP),
+    .LOOK        (LOOK),
     .DECIDE      (DECIDE)
 ) u_ds_cand_checker (
     .clk         (clk),
@@ -219,5 +265,13 @@ bind mtk_ds_cand mtk_ds_cand_checker #(
     .row_phase   (cand_phase),
     .row_bin     (cand_bin),
     .snap_match  (snap_match_reg),
-    .snap_bin    (snap_bin_reg)
+    .snap_bin    (snap_bin_reg),
+    .floor_next  (floor_next_reg),
+    .best_power  (best_power_reg),
+    .replace     (replace),
+    .looked      (looked),
+    .near_power  (near_power),
+    .kept        (kept_reg),
+    .sums        (sum_reg),
+    .looks       (looks_reg)
 );

@@ -320,7 +320,6 @@ def pack_row(cfg, row):
     word = put(cfg, word, "MTK_DS_ROW_EVEN_K", row.even_k)
     for index, cand in enumerate(row.cands):
         base = cfg.cand_lsb + index * cfg.cand_w
-        word = put(cfg, word, "MTK_DS_CAND_VALID", cand.valid, base)
         word = put(cfg, word, "MTK_DS_CAND_PHASE", cand.phase, base)
         word = put(cfg, word, "MTK_DS_CAND_BIN", cand.bin, base)
         word = put(cfg, word, "MTK_DS_CAND_SUM", cand.sum, base)

@@ -174,16 +174,30 @@ def beat(state, j, clear, reacq, thresh, energy, bins):
     return state, detection
 
 
+def put(word, field, value, base=0):
+    high, low = D[field] if isinstance(D[field], tuple) else (D[field], D[field])
+    width = high - low + 1
+    assert 0 <= value < (1 << width), (field, value)
+    return word | value << (base + low)
+
+
 def pack_row(state):
-    row = state["searching"] | state["half_open"] << 1 | \
-        state["floor_ok"] << 2 | state["fill"] << 3 | state["floor"] << 10 | \
-        state["even_p"] << 30 | (state["even_k"] & 0x7F) << 46
+    row = put(0, "ROW_SEARCHING", state["searching"])
+    row = put(row, "ROW_HALF_OPEN", state["half_open"])
+    row = put(row, "ROW_FLOOR_OK", state["floor_ok"])
+    row = put(row, "ROW_FILL", state["fill"])
+    row = put(row, "ROW_FLOOR", state["floor"])
+    row = put(row, "ROW_EVEN_P", state["even_p"])
+    row = put(row, "ROW_EVEN_K", state["even_k"] & 0x7F)
     for index, cand in enumerate(state["cands"]):
         if cand is None:
             continue
-        word = 1 | cand["phase"] << 1 | (cand["bin"] & 0x7F) << 8 | \
-            cand["sum"] << 15 | cand["looks"] << 34 | cand["even"] << 37
-        row |= word << (D["ROW_CAND_LSB"] + index * D["CAND_W"])
+        base = D["ROW_CAND_LSB"] + index * D["CAND_W"]
+        row = put(row, "CAND_PHASE", cand["phase"], base)
+        row = put(row, "CAND_BIN", cand["bin"] & 0x7F, base)
+        row = put(row, "CAND_SUM", cand["sum"], base)
+        row = put(row, "CAND_LOOKS", cand["looks"], base)
+        row = put(row, "CAND_EVEN", cand["even"], base)
     return row
 
 

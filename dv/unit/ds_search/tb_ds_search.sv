@@ -220,7 +220,7 @@ module tb_ds_search #(
   integer detections = 0;
   integer latency = -1;
 
-  string row_field_names[13] = '{
+  string row_field_names[12] = '{
       "SEARCHING",
       "HALF_OPEN",
       "FLOOR_OK",
@@ -228,7 +228,6 @@ module tb_ds_search #(
       "FLOOR",
       "EVEN_P",
       "EVEN_K",
-      "VALID",
       "PHASE",
       "BIN",
       "SUM",
@@ -433,7 +432,7 @@ module tb_ds_search #(
     string seen_text;
     expected = exp_row[beat];
     name = "";
-    for (int f = 0; f < 13 && name == ""; f++) begin
+    for (int f = 0; f < 12 && name == ""; f++) begin
       mask = '0;
       cand_mask = '0;
       case (f)
@@ -444,11 +443,10 @@ module tb_ds_search #(
         4: mask[`MTK_DS_ROW_FLOOR] = '1;
         5: mask[`MTK_DS_ROW_EVEN_P] = '1;
         6: mask[`MTK_DS_ROW_EVEN_K] = '1;
-        7: cand_mask[`MTK_DS_CAND_VALID] = 1'b1;
-        8: cand_mask[`MTK_DS_CAND_PHASE] = '1;
-        9: cand_mask[`MTK_DS_CAND_BIN] = '1;
-        10: cand_mask[`MTK_DS_CAND_SUM] = '1;
-        11: cand_mask[`MTK_DS_CAND_LOOKS] = '1;
+        7: cand_mask[`MTK_DS_CAND_PHASE] = '1;
+        8: cand_mask[`MTK_DS_CAND_BIN] = '1;
+        9: cand_mask[`MTK_DS_CAND_SUM] = '1;
+        10: cand_mask[`MTK_DS_CAND_LOOKS] = '1;
         default: cand_mask[`MTK_DS_CAND_EVEN] = '1;
       endcase
       if (f < 7) begin
