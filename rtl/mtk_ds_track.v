@@ -67,13 +67,31 @@ module mtk_ds_track #(
   localparam BELOW_W = 3;
   localparam PHASE_W = 16;
   localparam FLOOR_W = 28;
-  localparam ARMS_W = 96;
+  localparam ARM_W = 32;
+  localparam ARMS_W = 3 * ARM_W;
   localparam THETA_W = 10;
   localparam PROMPT_W = 2 * Y_W;
   localparam RING = 8;
-  localparam SUMS_W = 88;
+  localparam SUM_W = 22;
+  localparam SUMS_W = 4 * SUM_W;
   localparam ENERGY_W = 28;
+  localparam STEP_W = 4;
+  localparam ACC_W = 36;
   localparam ENGINE_W = 55;
+  localparam EST_W = STEP_W + 4 * ACC_W + ENGINE_W;
+
+  // Row fields held in fewer bits than they are computed with, which their
+  // values never exceed
+  localparam FLOOR_HELD_W = 27;
+  localparam ARM_HELD_W = 31;
+  localparam ARMS_HELD_W = 3 * ARM_HELD_W;
+  localparam FIRST_HELD_W = 21;
+  localparam SUMS_HELD_W = 2 * SUM_W + 2 * FIRST_HELD_W;
+  localparam ENERGY_HELD_W = 27;
+  localparam STEP_HELD_W = 3;
+  localparam R1_HELD_W = 35;
+  localparam R4_HELD_W = 34;
+  localparam EST_HELD_W = STEP_HELD_W + 2 * R1_HELD_W + 2 * R4_HELD_W + ENGINE_W;
 
   localparam LAST_STAGE = 16;
   localparam ROW_STAGE = 1;
@@ -111,23 +129,26 @@ module mtk_ds_track #(
   localparam T_PREV0 = T_PHASE + PHASE_W;
   localparam T_PREV1 = T_PREV0 + ENTRY_W;
   localparam T_FLOOR = T_PREV1 + ENTRY_W;
-  localparam T_ARMS = T_FLOOR + FLOOR_W;
-  localparam T_THETA = T_ARMS + ARMS_W;
+  localparam T_ARMS = T_FLOOR + FLOOR_HELD_W;
+  localparam T_THETA = T_ARMS + ARMS_HELD_W;
   localparam T_RING = T_THETA + THETA_W;
   localparam T_FLL = T_RING + RING * PROMPT_W;
   localparam T_EST = T_FLL + 1;
-  localparam EST_W = 4 + 4 * 36 + ENGINE_W;
-  localparam T_ENGINE = T_EST + EST_W - ENGINE_W;
-  localparam TRACK_W = T_EST + EST_W;
+  localparam E_R1_RE = T_EST + STEP_HELD_W;
+  localparam E_R1_IM = E_R1_RE + R1_HELD_W;
+  localparam E_R4_RE = E_R1_IM + R1_HELD_W;
+  localparam E_R4_IM = E_R4_RE + R4_HELD_W;
+  localparam T_ENGINE = T_EST + EST_HELD_W - ENGINE_W;
+  localparam TRACK_W = T_EST + EST_HELD_W;
 
   // ==========================================================================
   // Corr row
   // ==========================================================================
   localparam C_HIST = 0;
   localparam C_SUMS = C_HIST + 6 * X_W;
-  localparam C_HALF_SUMS = C_SUMS + SUMS_W;
+  localparam C_HALF_SUMS = C_SUMS + SUMS_HELD_W;
   localparam C_ENERGY = C_HALF_SUMS + SUMS_W;
-  localparam C_HALF = C_ENERGY + ENERGY_W;
+  localparam C_HALF = C_ENERGY + ENERGY_HELD_W;
   localparam CORR_W = C_HALF + 2 * Y_W;
 
   // ==========================================================================
@@ -349,6 +370,55 @@ module mtk_ds_track #(
   wire fll_resume = track_reg[T_FLL] && !searching;
 
   // ==========================================================================
+  // Held fields widened to their computed widths
+  // ==========================================================================
+  function [SUM_W-1:0] first_wide;
+    input [FIRST_HELD_W-1:0] value;
+    begin
+      first_wide = {{(SUM_W - FIRST_HELD_W) {value[FIRST_HELD_W-1]}}, value};
+    end
+  endfunction
+
+  function [ACC_W-1:0] r1_wide;
+    input [R1_HELD_W-1:0] value;
+    begin
+      r1_wide = {{(ACC_W - R1_HELD_W) {value[R1_HELD_W-1]}}, value};
+    end
+  endfunction
+
+  function [ACC_W-1:0] r4_wide;
+    input [R4_HELD_W-1:0] value;
+    begin
+      r4_wide = {{(ACC_W - R4_HELD_W) {value[R4_HELD_W-1]}}, value};
+    end
+  endfunction
+
+  wire [FLOOR_W-1:0] floor_row = {1'b0, track_reg[T_FLOOR+:FLOOR_HELD_W]};
+  wire [ARMS_W-1:0] arms_row = {
+    1'b0,
+    track_reg[T_ARMS+2*ARM_HELD_W+:ARM_HELD_W],
+    1'b0,
+    track_reg[T_ARMS+1*ARM_HELD_W+:ARM_HELD_W],
+    1'b0,
+    track_reg[T_ARMS+0*ARM_HELD_W+:ARM_HELD_W]
+  };
+  wire [EST_W-1:0] est_row = {
+    track_reg[T_ENGINE+:ENGINE_W],
+    r4_wide(track_reg[E_R4_IM+:R4_HELD_W]),
+    r4_wide(track_reg[E_R4_RE+:R4_HELD_W]),
+    r1_wide(track_reg[E_R1_IM+:R1_HELD_W]),
+    r1_wide(track_reg[E_R1_RE+:R1_HELD_W]),
+    1'b0,
+    track_reg[T_EST+:STEP_HELD_W]
+  };
+  wire [SUMS_W-1:0] sums_row = {
+    first_wide(corr_reg[C_SUMS+2*SUM_W+FIRST_HELD_W+:FIRST_HELD_W]),
+    first_wide(corr_reg[C_SUMS+2*SUM_W+:FIRST_HELD_W]),
+    corr_reg[C_SUMS+:2*SUM_W]
+  };
+  wire [ENERGY_W-1:0] energy_row = {1'b0, corr_reg[C_ENERGY+:ENERGY_HELD_W]};
+
+  // ==========================================================================
   // Handoff
   // ==========================================================================
   // Taken at SIDX + 8 with the GEN of the detection, in SEARCH, on a beat
@@ -397,9 +467,14 @@ module mtk_ds_track #(
   wire [NCO_W-1:0] frac_next;
   wire open_next;
   wire close_next;
+  // The bits above the held fields are never set
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [SUMS_W-1:0] sums_next;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [SUMS_W-1:0] sums_half_next;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [ENERGY_W-1:0] energy_next;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [Y_W-1:0] half_i_next;
   wire [Y_W-1:0] half_q_next;
   wire phase_load;
@@ -427,9 +502,9 @@ module mtk_ds_track #(
       .x2_q          (corr_reg[C_HIST+1*X_W+:X_W]),
       .x3_i          (mf_i_reg),
       .x3_q          (mf_q_reg),
-      .sums          (corr_reg[C_SUMS+:SUMS_W]),
+      .sums          (sums_row),
       .sums_half     (corr_reg[C_HALF_SUMS+:SUMS_W]),
-      .energy        (corr_reg[C_ENERGY+:ENERGY_W]),
+      .energy        (energy_row),
       .half_i        (corr_reg[C_HALF+:Y_W]),
       .half_q        (corr_reg[C_HALF+Y_W+:Y_W]),
       .sample_low    (sample_index[7:0]),
@@ -451,8 +526,10 @@ module mtk_ds_track #(
   // Symbol loops
   // ==========================================================================
   wire [RATE_W-1:0] rate_next;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [FLOOR_W-1:0] floor_next;
   wire [ARMS_W-1:0] arms_next;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [BELOW_W-1:0] below_next;
   wire [PULL_W-1:0] pull_next;
   wire was_lock_next;
@@ -478,7 +555,9 @@ module mtk_ds_track #(
   wire [54:0] lend_resume_state;
   wire lend_step;
   wire [3:0] lend_index;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [EST_W-1:0] est_next;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire est_entry_valid;
   wire [ENTRY_W-1:0] est_entry;
   wire [THETA_W-1:0] theta_next;
@@ -490,11 +569,11 @@ module mtk_ds_track #(
       .pulling          (pulling),
       .tracking         (tracking),
       .fresh            (fresh),
-      .sums             (corr_reg[C_SUMS+:SUMS_W]),
+      .sums             (sums_row),
       .sums_half        (corr_reg[C_HALF_SUMS+:SUMS_W]),
-      .energy           (corr_reg[C_ENERGY+:ENERGY_W]),
-      .floor            (track_reg[T_FLOOR+:FLOOR_W]),
-      .arms             (track_reg[T_ARMS+:ARMS_W]),
+      .energy           (energy_row),
+      .floor            (floor_row),
+      .arms             (arms_row),
       .below            (track_reg[T_BELOW+:BELOW_W]),
       .pull             (track_reg[T_PULL+:PULL_W]),
       .rate             (track_reg[T_RATE+:RATE_W]),
@@ -541,7 +620,7 @@ module mtk_ds_track #(
       .clk              (clk),
       .stage            (stage),
       .run              (!searching && !work && !take_reg),
-      .est              (track_reg[T_EST+:EST_W]),
+      .est              (est_row),
       .ring             (track_reg[T_RING+:RING*PROMPT_W]),
       .pull             (track_reg[T_PULL+:PULL_W]),
       .theta            (track_reg[T_THETA+:THETA_W]),
@@ -661,6 +740,15 @@ module mtk_ds_track #(
   // ==========================================================================
   // Row write-back
   // ==========================================================================
+  wire [EST_HELD_W-1:0] est_held = {
+    est_next[STEP_W+4*ACC_W+:ENGINE_W],
+    est_next[STEP_W+3*ACC_W+:R4_HELD_W],
+    est_next[STEP_W+2*ACC_W+:R4_HELD_W],
+    est_next[STEP_W+1*ACC_W+:R1_HELD_W],
+    est_next[STEP_W+0*ACC_W+:R1_HELD_W],
+    est_next[0+:STEP_HELD_W]
+  };
+
   reg [PHASE_W-1:0] phase_new;
   reg [RING*PROMPT_W-1:0] ring_new;
   wire [2:0] ring_slot = pull_next[2:0] - 3'd1;
@@ -691,14 +779,18 @@ module mtk_ds_track #(
     track_wr_data[T_PHASE+:PHASE_W]      = phase_new;
     track_wr_data[T_PREV0+:ENTRY_W]      = entry;
     track_wr_data[T_PREV1+:ENTRY_W]      = prev0;
-    track_wr_data[T_FLOOR+:FLOOR_W]      = work ? floor_next : track_reg[T_FLOOR+:FLOOR_W];
-    track_wr_data[T_ARMS+:ARMS_W]        = work ? arms_next : track_reg[T_ARMS+:ARMS_W];
+    if (work) begin
+      track_wr_data[T_FLOOR+:FLOOR_HELD_W] = floor_next[FLOOR_HELD_W-1:0];
+      track_wr_data[T_ARMS+0*ARM_HELD_W+:ARM_HELD_W] = arms_next[0*ARM_W+:ARM_HELD_W];
+      track_wr_data[T_ARMS+1*ARM_HELD_W+:ARM_HELD_W] = arms_next[1*ARM_W+:ARM_HELD_W];
+      track_wr_data[T_ARMS+2*ARM_HELD_W+:ARM_HELD_W] = arms_next[2*ARM_W+:ARM_HELD_W];
+    end
     track_wr_data[T_THETA+:THETA_W]      = take_reg ? {THETA_W{1'b0}} : theta_next;
     track_wr_data[T_RING+:RING*PROMPT_W] = ring_new;
     track_wr_data[T_FLL]                 = work && !pulling;
-    track_wr_data[T_EST+:EST_W]          = take_reg ? {EST_W{1'b0}} : est_next;
+    track_wr_data[T_EST+:EST_HELD_W]     = take_reg ? {EST_HELD_W{1'b0}} : est_held;
     if (enter_track) begin
-      track_wr_data[T_EST+:4] = 4'd1;
+      track_wr_data[T_EST+:STEP_HELD_W] = 3'd1;
     end
     if (work && !pulling) begin
       track_wr_data[T_ENGINE+:ENGINE_W] = engine_state;
@@ -711,9 +803,11 @@ module mtk_ds_track #(
     corr_wr_data[C_HIST+1*X_W+:X_W]   = mf_q_reg;
     corr_wr_data[C_HIST+2*X_W+:2*X_W] = corr_reg[C_HIST+0*X_W+:2*X_W];
     corr_wr_data[C_HIST+4*X_W+:2*X_W] = corr_reg[C_HIST+2*X_W+:2*X_W];
-    corr_wr_data[C_SUMS+:SUMS_W]      = sums_next;
+    corr_wr_data[C_SUMS+:SUMS_HELD_W] = {
+      sums_next[3*SUM_W+:FIRST_HELD_W], sums_next[2*SUM_W+:FIRST_HELD_W], sums_next[0+:2*SUM_W]
+    };
     corr_wr_data[C_HALF_SUMS+:SUMS_W] = sums_half_next;
-    corr_wr_data[C_ENERGY+:ENERGY_W]  = energy_next;
+    corr_wr_data[C_ENERGY+:ENERGY_HELD_W] = energy_next[ENERGY_HELD_W-1:0];
     corr_wr_data[C_HALF+:Y_W]         = half_i_next;
     corr_wr_data[C_HALF+Y_W+:Y_W]     = half_q_next;
   end

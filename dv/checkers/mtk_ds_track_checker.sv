@@ -38,7 +38,12 @@ module mtk_ds_track_checker (
     input wire                        hist_wr_en,
     input wire [       `MTK_CH_W-1:0] hist_wr_addr,
     input wire                        fll_rd_en,
-    input wire [       `MTK_CH_W-1:0] fll_rd_channel
+    input wire [       `MTK_CH_W-1:0] fll_rd_channel,
+    input wire [                27:0] floor_next,
+    input wire [                95:0] arms_next,
+    input wire [                27:0] energy_next,
+    input wire [                87:0] sums_next,
+    input wire [               202:0] est_next
 );
 
   localparam LATENCY = 16;
@@ -149,6 +154,52 @@ module mtk_ds_track_checker (
     );
 
   // ==========================================================================
+  // Values within the held fields of the rows
+  // ==========================================================================
+  // Unsigned below 2^bits, or signed within bits
+  function automatic logic below(input logic [63:0] value, input int bits);
+    return (value >> bits) == '0;
+  endfunction
+
+  function automatic logic fits(input logic [63:0] value, input int width, input int bits);
+    logic [63:0] top;
+    top = value >> (bits - 1);
+    return (top == '0) || (top == ({64{1'b1}} >> (64 - width + bits - 1)));
+  endfunction
+
+  wire arms_ok = below(arms_next[0+:32], 31) && below(arms_next[32+:32], 31) &&
+      below(arms_next[64+:32], 31);
+  wire first_ok = fits(sums_next[44+:22], 22, 21) && fits(sums_next[66+:22], 22, 21);
+  wire est_ok = below(est_next[0+:4], 3) && fits(est_next[4+:36], 36, 35) &&
+      fits(est_next[40+:36], 36, 35) && fits(est_next[76+:36], 36, 34) &&
+      fits(est_next[112+:36], 36, 34);
+
+  a_floor_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_stage && symbol_close && !$isunknown(floor_next) |-> below(floor_next, 27))
+  else $error("mtk_ds_track: prompt floor %0d above its field at %0t", floor_next, $time);
+
+  a_arms_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_stage && symbol_close && !$isunknown(arms_next) |-> arms_ok)
+  else $error("mtk_ds_track: arm average above its field at %0t", $time);
+
+  a_energy_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_stage && !$isunknown(energy_next) |-> below(energy_next, 27))
+  else $error("mtk_ds_track: energy %0d above its field at %0t", energy_next, $time);
+
+  a_first_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_stage && !$isunknown(sums_next) |-> first_ok)
+  else $error("mtk_ds_track: half prompt P1 outside its field at %0t", $time);
+
+  a_estimate_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_stage && !$isunknown(est_next[147:0]) |-> est_ok)
+  else $error("mtk_ds_track: estimate step or sum outside its field at %0t", $time);
+
+  // ==========================================================================
   // Banks
   // ==========================================================================
   a_track_write_back :
@@ -211,5 +262,10 @@ bind mtk_ds_track mtk_ds_track_checker u_ds_track_checker (
     .hist_wr_en    (u_fll_history.wr_en),
     .hist_wr_addr  (u_fll_history.wr_addr),
     .fll_rd_en     (fll_rd_en),
-    .fll_rd_channel(fll_rd_channel)
+    .fll_rd_channel(fll_rd_channel),
+    .floor_next    (floor_next),
+    .arms_next     (arms_next),
+    .energy_next   (energy_next),
+    .sums_next     (sums_next),
+    .est_next      (est_next)
 );
