@@ -202,6 +202,11 @@ bin f / 75 Hz. The power of a kept bin is
 
     P = min((Xr^2 + Xi^2) >> ``MTK_DS_POWER_SHIFT``, 65535).
 
+In a complete window abs(a) is at most 20.25, and each of the two twiddle
+stages multiplies by at most 1.0019 and adds at most 0.71 by rounding, so
+abs(X) is at most 1,315 and P at most 27,008. P is therefore held in 15 bits
+wherever the search keeps it, and the limit of 65535 never acts.
+
 The best bin of a hypothesis is the kept bin of either half with the
 highest P, and among equal powers the one with the lowest k.
 
@@ -223,14 +228,20 @@ and averaged with a leak of 2^-L (L = ``MTK_DS_FLOOR_LEAK``):
     floor = floor + ((G - floor) >> L)
 
 with an arithmetic shift of the signed difference. The first update after a
-clear loads G instead. The floor is 20 bits.
+clear loads G instead. Because 2 + F equals the power shift, G is E itself,
+and the floor, which stays between the smallest and the largest G, is held
+in the 13 bits of E.
 
 2.7 Candidates and looks
 ------------------------
 
-Each channel keeps a list of 8 candidates. A candidate holds a valid flag,
-its code phase (7 bits), its bin (7 bits, signed), the sum of its looks
-(19 bits, saturating) and the number of its looks (3 bits).
+Each channel keeps a list of 8 candidates. A candidate holds its code phase
+(7 bits), its bin (7 bits, signed), the sum of its looks (18 bits) and the
+number of its looks (3 bits). A candidate is valid while its number of looks
+is not zero. The sum saturates at 2^19 - 1, but a candidate is tested at its
+M-th look, after which it is dropped or the channel detects and stops
+searching. At most M looks of at most 27,008 are therefore summed, and the
+sum never reaches 2^18.
 
 A candidate is looked at by the hypothesis whose code phase equals its own,
 one code period after the previous look. Its look is the highest P among
@@ -603,10 +614,29 @@ SEARCH.
 ----------------
 
 The state of the tracking unit per channel is held in two rows, track and
-corr, whose fields are listed below. The track row holds 709 bits and the
-corr row 332, 1,041 in all. The prompt ring, the arm averages and the
+corr, whose fields are listed below. The track row holds 698 bits and the
+corr row 329, 1,027 in all. The prompt ring, the arm averages and the
 estimate are needed in PULL_IN and the seven beats after it only, and the
 FLL keeps its resumed CORDIC state in the estimate's CORDIC field.
+
+Several fields are held narrower than the arithmetic that forms them, and
+the unit's checker asserts each bound below. The bounds of W, F, the arm
+averages and R4 rest on the interpolator output y, which never exceeds
+32,500 in magnitude, because the matched-filter output is at most 25,992
+(Mintaka-RX demodulation algorithm, section 5) and the coefficients of the
+cubic add up to at most 1.25 in magnitude, at mu = 2048, with less than 2
+from rounding.
+
+* P1 sums 32 samples of 16 bits, so it fits 21 bits signed.
+* W sums 128 squares of y >> 5, each at most 1016^2, so it stays below
+  2^27. F follows W between its smallest and largest values and fits
+  27 bits as well.
+* abs(E)^2, abs(P)^2 and abs(L)^2 are at most 2 x 32,500^2, below 2^31,
+  and their leaky averages stay within the range of the powers.
+* R1 sums 7 products of at most 2^31 and fits 35 bits signed. R4 sums 4
+  products of prompts of at most 32,500 per component, which stay below
+  2^33, and fits 34 bits signed. S, a1 and t4 are far smaller.
+* The estimate step counts from 0 to 7.
 
 =========================  ========  ============================================
 Field                      Bits      Unit or use
@@ -623,19 +653,21 @@ PULL_IN count              5         Symbols in PULL_IN, up to 24
 Low count                  3         Consecutive low symbols
 Chip 0 position            16        2^-8 beat, for the status PHASE
 History entries            2 x 18    Entries of the two beats before the newest
-Floor F                    28        As W
-Arm averages               3 x 32    Leaky abs(E)^2, abs(P)^2, abs(L)^2
+Floor F                    27        As W
+Arm averages               3 x 31    Leaky abs(E)^2, abs(P)^2, abs(L)^2
 Prompt rotation            10        -theta in 2^-10 turn
 Prompt ring                8 x 32    P >> 6, 16 bits per component
 FLL pending                1         FLL iterations left for the next beat
-Estimate step              4         Beat of the estimate, 0 when idle
-Estimate sums              4 x 36    R1, R4 and S, then a1 and t4
+Estimate step              3         Beat of the estimate, 0 when idle
+Estimate sums              2 x 35,   R1, then a1 and t4
+                           2 x 34    R4, then S
 CORDIC state               55        Angle engine between two beats
 **Corr row**
 Filter history             3 x 32    Filter outputs of the three previous beats
-P, P1                      2 x 44    22 bits per component, signed
+P                          44        22 bits per component, signed
+P1                         42        21 bits per component, signed
 E, L                       2 x 44    22 bits per component, signed
-Energy W                   28        (y >> 5)^2 summed over 64 chips
+Energy W                   27        (y >> 5)^2 summed over 64 chips
 Half-time sample           32        Newest half-time sample, y(-1) of the next
                                      symbol
 =========================  ========  ============================================

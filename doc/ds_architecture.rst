@@ -202,7 +202,7 @@ The search reads the chips of the tag's CODE through ``code_rd_sel`` and
 register unit (section 10.2). Its outputs are valid with ``m_valid``. Only
 ``m_det`` with the handoff fields and ``m_tag`` is used in the top. The
 search bank (``u_cand.u_bank``) holds SEARCHING, the fill count, the floor,
-the even half's best bin and eight candidates in 477 bits per channel
+the even half's best bin and eight candidates in 445 bits per channel
 (``MTK_DS_ROW_W``).
 
 The search keeps running on every beat in every state. It evaluates halves
@@ -408,7 +408,7 @@ widths were read from the elaborated design.
 Bank        Macro at 128 channels         Contents
 ==========  ============================  =========================================
 track       ``mtk_ctx_bank``, SRAM,       State and flags, code NCO count,
-            128 x 709                     fraction and rate, pull-in count,
+            128 x 698                     fraction and rate, pull-in count,
                                           prompt ring, estimate and CORDIC
                                           state, prompt rotation, floor, arm
                                           averages, low count, CLIP since the
@@ -416,7 +416,7 @@ track       ``mtk_ctx_bank``, SRAM,       State and flags, code NCO count,
                                           of the two samples before the newest
                                           (2 x 18 bits)
 corr        ``mtk_ctx_bank``, SRAM,       Matched-filter history for the Farrow
-            128 x 332                     interpolator, prompt, early and late
+            128 x 329                     interpolator, prompt, early and late
                                           sums, half prompt, previous
                                           half-time sample, energy
 fll         ``mtk_sram_2p``, 128 x 74     FLL history, RX format (section 7.1)
@@ -549,15 +549,15 @@ nco (derotator)                  40           SRAM macro
 decim                            0            None, ``USE_CIC`` = 0
 line (matched filter)            640          Five 256 x 64 macros
 search line                      1,024        One 2048 x 64 one-port macro
-search bank                      477          SRAM macros
+search bank                      445          SRAM macros
 handoff store                    34           Two-port SRAM macro
 handoff pending                  1            Flip-flops
 fll history                      74           Two-port SRAM macros
-track, corr                      709, 332     SRAM macros
+track, corr                      698, 329     SRAM macros
 lock flag                        1            Flip-flops
 pll                              232          SRAM macros
 sync                             96           SRAM macros
-Total                            3,826
+Total                            3,780
 registers (``mtk_regs``)         157          Five 256 x 32 two-port macros
 ===============================  ===========  ================================
 
