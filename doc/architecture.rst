@@ -176,7 +176,8 @@ burst       ``mtk_burst_det``             In-band power average, squelch,
                                           previous sample, gain average
 nco         ``mtk_derotator``             Carrier phase, frequency word,
                                           FLL hold count
-decim       ``mtk_decimator``             CIC integrators and combs, clip
+decim       ``mtk_decimator``             Sum and carry of the 4-sps
+                                          sample, clip
 line        ``mtk_filter_array``          32 samples of 10 + 10 bits
 timing      ``mtk_fll_timing``            Timing phase and integrator,
                                           Farrow history, CLIP since the
@@ -206,7 +207,7 @@ entry (context engine)      51            SRAM macro
 event targets               4             Flip-flops (512 bits)
 agc                         61            SRAM macro
 nco                         40            SRAM macro
-decim                       129           SRAM macros
+decim                       63            One 256 x 64 macro
 line                        640           Five 256 x 64 macros (two rows)
 timing                      206           SRAM macros
 fll history                 74            Two-port SRAM macros

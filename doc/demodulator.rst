@@ -500,25 +500,32 @@ GEN      73:70    GEN of the tag that wrote the row
 4.3 CIC decimator
 -----------------
 
-The decimator is a second-order CIC with a differential delay of one,
-decimating by D. Its integrators run on every beat and its combs on the last
-beat of each 4-sps sample (DSTROBE), so a 4-sps output is
+The decimator has the response of a second-order CIC with a differential
+delay of one, decimating by D. A 4-sps output is
 
     v = sum over k of w(k) x(b - k),   w(k) = min(k + 1, 2D - 1 - k),
 
-over the newest 2D - 1 beats of the channel, where b is the strobe beat. A
-clear zeroes the integrators and combs before its own beat enters, so the
-beats before it read as zero. The gain is trimmed by 1 / (4 D^2), a right
-shift of 2, 4 or 6 bits, so the output is
+over the newest 2D - 1 beats of the channel, where b is the last beat of the
+4-sps sample (DSTROBE). A clear zeroes the state of the channel before its
+own beat enters, so the beats before it read as zero. The gain is trimmed by
+1 / (4 D^2), a right shift of 2, 4 or 6 bits, so the output is
 
     y = (v + 2^(s - 1)) >> s,   s = 2 + 2 log2(D),
 
 saturated to -511 to 511 (10 bits). An in-band signal at ``AGC_TARGET``
-leaves with about 64 rms per component at every rate. The integrators and
-combs are 16 bits wide and wrap, which is exact because the magnitude of v
-is at most 2047 D^2. CLIP of the output is the OR of CLIP over the beats of
-the sample. The row of the decim bank holds the two integrators and the two
-comb delays of I and Q and the CLIP of the beats so far (129 bits).
+leaves with about 64 rms per component at every rate. CLIP of the output is
+the OR of CLIP over the beats of the sample.
+
+The sum is formed per 4-sps sample instead of by integrators and combs. A
+beat at position p (DPHASE, 0 to D - 1) of sample m has the weight D - p in
+the output of m and the weight p in that of m + 1. Each component therefore
+keeps two sums, S for the output of the current sample and C for the carry
+into the next. The first beat of a sample (p = 0) starts S from C and C from
+zero, and every beat then adds (D - p) x to S and p x to C, so S of the
+strobe beat is v. S is 16 bits and C 15 bits, and both wrap, which is exact
+because the magnitude of v is at most 2047 D^2 and that of C at most
+6 x 2047. The row of the decim bank holds S and C of I and Q and the CLIP of
+the beats so far (63 bits).
 
 4.4 Feed-forward carrier and timing estimate
 --------------------------------------------

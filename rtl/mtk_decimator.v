@@ -29,6 +29,8 @@ module mtk_decimator #(
   localparam IN_W = `MTK_ROT_W;
   localparam OUT_W = `MTK_LINE_W;
   localparam CIC_W = 16;
+  localparam CARRY_W = 15;
+  localparam WEIGHT_W = 3;
   localparam ROUND_W = CIC_W + 1;
   localparam SHIFT_W = 3;
   localparam [SHIFT_W-1:0] SHIFT_D1 = 3'd2;
@@ -37,14 +39,11 @@ module mtk_decimator #(
   localparam signed [ROUND_W-1:0] OUT_MAX = 17'sd511;
   localparam signed [ROUND_W-1:0] OUT_MIN = -17'sd511;
 
-  // Row of the decim bank, I stages then Q stages
-  localparam ROW_INT1 = 0;
-  localparam ROW_INT2 = 1;
-  localparam ROW_COMB1 = 2;
-  localparam ROW_COMB2 = 3;
-  localparam STAGES = 4;
-  localparam ROW_Q = STAGES;
-  localparam ROW_CLIP = 2 * STAGES * CIC_W;
+  // Row of the decim bank, sum and carry of I, the same of Q, then CLIP
+  localparam ROW_SUM = 0;
+  localparam ROW_CARRY = CIC_W;
+  localparam ROW_Q = CIC_W + CARRY_W;
+  localparam ROW_CLIP = 2 * ROW_Q;
   localparam ROW_W = ROW_CLIP + 1;
 
   // ==========================================================================
@@ -77,7 +76,7 @@ module mtk_decimator #(
     end
   end
 
-  wire strobe = tag_reg[`MTK_TAG_DSTROBE];
+  wire             strobe = tag_reg[`MTK_TAG_DSTROBE];
 
   // ==========================================================================
   // CIC, or the D = 1 path without it
@@ -96,8 +95,8 @@ module mtk_decimator #(
       // ======================================================================
       // Context bank
       // ======================================================================
-      wire [ROW_W-1:0] rd_data;
-      reg  [ROW_W-1:0] row_next;
+      wire [ ROW_W-1:0] rd_data;
+      reg  [ ROW_W-1:0] row_next;
 
       mtk_ctx_bank #(
           .DEPTH (NUM_CHANNELS),
@@ -115,8 +114,7 @@ module mtk_decimator #(
       );
 
       // The bank data arrive late in the cycle after s_valid, so the row is
-      // registered before any sum, and the integrators and combs of the next
-      // cycle are each formed as one sum of several terms.
+      // registered before any sum.
       reg [ROW_W-1:0] row_reg;
 
       always @(posedge clk) begin
@@ -125,50 +123,59 @@ module mtk_decimator #(
         end
       end
 
-      wire [CIC_W-1:0] i_int1_old = row_reg[ROW_INT1*CIC_W+:CIC_W];
-      wire [CIC_W-1:0] q_int1_old = row_reg[(ROW_Q+ROW_INT1)*CIC_W+:CIC_W];
-      wire [CIC_W-1:0] i_int2_old = row_reg[ROW_INT2*CIC_W+:CIC_W];
-      wire [CIC_W-1:0] q_int2_old = row_reg[(ROW_Q+ROW_INT2)*CIC_W+:CIC_W];
-      wire [CIC_W-1:0] i_delay1 = row_reg[ROW_COMB1*CIC_W+:CIC_W];
-      wire [CIC_W-1:0] q_delay1 = row_reg[(ROW_Q+ROW_COMB1)*CIC_W+:CIC_W];
-      wire [CIC_W-1:0] i_delay2 = row_reg[ROW_COMB2*CIC_W+:CIC_W];
-      wire [CIC_W-1:0] q_delay2 = row_reg[(ROW_Q+ROW_COMB2)*CIC_W+:CIC_W];
+      wire [        CIC_W-1:0] i_sum_old = row_reg[ROW_SUM+:CIC_W];
+      wire [        CIC_W-1:0] q_sum_old = row_reg[ROW_Q+ROW_SUM+:CIC_W];
+      wire [      CARRY_W-1:0] i_carry_old = row_reg[ROW_CARRY+:CARRY_W];
+      wire [      CARRY_W-1:0] q_carry_old = row_reg[ROW_Q+ROW_CARRY+:CARRY_W];
 
       // ======================================================================
-      // Integrators every beat, combs on the last beat of a 4-sps sample
+      // Beat weights, D - p in this sample and p in the next
       // ======================================================================
-      wire [CIC_W-1:0] i_int1 = i_int1_old + i_wide;
-      wire [CIC_W-1:0] q_int1 = q_int1_old + q_wide;
-      wire [CIC_W-1:0] i_int2 = i_int2_old + i_int1_old + i_wide;
-      wire [CIC_W-1:0] q_int2 = q_int2_old + q_int1_old + q_wide;
-      wire [CIC_W-1:0] i_comb1 = i_int2_old + i_int1_old + i_wide - i_delay1;
-      wire [CIC_W-1:0] q_comb1 = q_int2_old + q_int1_old + q_wide - q_delay1;
-      wire [CIC_W-1:0] i_comb2 = i_int2_old + i_int1_old + i_wide - i_delay1 - i_delay2;
-      wire [CIC_W-1:0] q_comb2 = q_int2_old + q_int1_old + q_wide - q_delay1 - q_delay2;
+      wire [`MTK_DPHASE_W-1:0] position = tag_reg[`MTK_TAG_DPHASE];
+      wire                     first_beat = (position == {`MTK_DPHASE_W{1'b0}});
+      reg  [`MTK_DPHASE_W-1:0] last_position;
 
-      assign i_cic    = i_comb2;
-      assign q_cic    = q_comb2;
+      always @(*) begin
+        case (tag_reg[`MTK_TAG_RATE])
+          `MTK_RATE_9K6: last_position = 2'd0;
+          `MTK_RATE_4K8: last_position = 2'd1;
+          default:       last_position = 2'd3;
+        endcase
+      end
+
+      wire [WEIGHT_W-1:0] weight_now = {1'b0, last_position} - {1'b0, position} + 3'd1;
+      wire [CIC_W-1:0] weight_now_wide = {{(CIC_W - WEIGHT_W) {1'b0}}, weight_now};
+      wire [CARRY_W-1:0] weight_next_wide = {{(CARRY_W - `MTK_DPHASE_W) {1'b0}}, position};
+
+      // ======================================================================
+      // Sum of the sample and carry into the next
+      // ======================================================================
+      // Both wrap. The sum is exact because its magnitude stays within
+      // 2048 D^2, and the carry within 6 x 2048.
+      wire [CIC_W-1:0] i_sum_base = first_beat ? {i_carry_old[CARRY_W-1], i_carry_old} : i_sum_old;
+      wire [CIC_W-1:0] q_sum_base = first_beat ? {q_carry_old[CARRY_W-1], q_carry_old} : q_sum_old;
+      wire [CARRY_W-1:0] i_carry_base = first_beat ? {CARRY_W{1'b0}} : i_carry_old;
+      wire [CARRY_W-1:0] q_carry_base = first_beat ? {CARRY_W{1'b0}} : q_carry_old;
+
+      wire [CIC_W-1:0] i_sum = i_sum_base + i_wide * weight_now_wide;
+      wire [CIC_W-1:0] q_sum = q_sum_base + q_wide * weight_now_wide;
+      wire [CARRY_W-1:0] i_carry = i_carry_base + i_wide[CARRY_W-1:0] * weight_next_wide;
+      wire [CARRY_W-1:0] q_carry = q_carry_base + q_wide[CARRY_W-1:0] * weight_next_wide;
+
+      assign i_cic    = i_sum;
+      assign q_cic    = q_sum;
       assign clip_any = row_reg[ROW_CLIP] || side_in_reg[`MTK_SIDE_CLIP];
 
       always @(posedge clk) begin
         if (pipe_reg[2]) begin
-          row_next                                <= {ROW_W{1'b0}};
-          row_next[ROW_INT1*CIC_W+:CIC_W]         <= i_int1;
-          row_next[(ROW_Q+ROW_INT1)*CIC_W+:CIC_W] <= q_int1;
-          row_next[ROW_INT2*CIC_W+:CIC_W]         <= i_int2;
-          row_next[(ROW_Q+ROW_INT2)*CIC_W+:CIC_W] <= q_int2;
+          row_next[ROW_SUM+:CIC_W]           <= i_sum;
+          row_next[ROW_Q+ROW_SUM+:CIC_W]     <= q_sum;
+          row_next[ROW_CARRY+:CARRY_W]       <= i_carry;
+          row_next[ROW_Q+ROW_CARRY+:CARRY_W] <= q_carry;
           if (strobe) begin
-            row_next[ROW_COMB1*CIC_W+:CIC_W]         <= i_int2;
-            row_next[(ROW_Q+ROW_COMB1)*CIC_W+:CIC_W] <= q_int2;
-            row_next[ROW_COMB2*CIC_W+:CIC_W]         <= i_comb1;
-            row_next[(ROW_Q+ROW_COMB2)*CIC_W+:CIC_W] <= q_comb1;
-            row_next[ROW_CLIP]                       <= 1'b0;
+            row_next[ROW_CLIP] <= 1'b0;
           end else begin
-            row_next[ROW_COMB1*CIC_W+:CIC_W]         <= i_delay1;
-            row_next[(ROW_Q+ROW_COMB1)*CIC_W+:CIC_W] <= q_delay1;
-            row_next[ROW_COMB2*CIC_W+:CIC_W]         <= i_delay2;
-            row_next[(ROW_Q+ROW_COMB2)*CIC_W+:CIC_W] <= q_delay2;
-            row_next[ROW_CLIP]                       <= clip_any;
+            row_next[ROW_CLIP] <= clip_any;
           end
         end
       end
