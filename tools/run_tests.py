@@ -36,7 +36,13 @@ def read_list(path):
             test = {"name": f"{group}/{words[0]}", "top": words[1],
                     "seed": words[2], "filelist": os.path.join(folder, "tb.f"),
                     "gen": None, "post": None, "plusargs": [], "params": [],
-                    "compare": None}
+                    "compare": None, "script": None}
+            # A top that is a Python script is run instead of the simulator
+            if words[1].endswith(".py"):
+                test["script"] = words[1]
+                if len(words) > 3:
+                    raise SystemExit(f"{path}:{number}: a script test takes "
+                                     "no options")
             for word in words[3:]:
                 if word.startswith("compare="):
                     test["compare"] = [f"{group}/{name}"
@@ -87,9 +93,31 @@ def compare(test, build, outcome):
     return test, True, "", 0.0
 
 
+def run_script(test, folder, timeout):
+    """Runs a script test, which passes on exit 0 with TEST PASSED."""
+    start = time.time()
+    log = os.path.join(folder, "check.log")
+    try:
+        with open(log, "w") as handle:
+            result = subprocess.run([sys.executable, test["script"], "--out",
+                                     os.path.relpath(folder, ROOT)], cwd=ROOT,
+                                    stdout=handle, stderr=subprocess.STDOUT,
+                                    timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return test, False, f"wall-clock time-out after {timeout} s", \
+            time.time() - start
+    with open(log, errors="replace") as handle:
+        lines = handle.read().strip().splitlines() or ["no output"]
+    if result.returncode != 0 or "TEST PASSED" not in lines:
+        return test, False, lines[-1][:200], time.time() - start
+    return test, True, "", time.time() - start
+
+
 def run(test, build, timeout):
     folder = folder_of(build, test["name"])
     os.makedirs(folder, exist_ok=True)
+    if test["script"]:
+        return run_script(test, folder, timeout)
     log = os.path.join(folder, "sim.log")
     start = time.time()
     if test["gen"]:
