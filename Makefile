@@ -13,6 +13,7 @@ include tools/flow.mk
 
 UNIT_LISTS     := $(sort $(wildcard dv/unit/*/tests.list))
 TOP_LISTS      := $(wildcard dv/top/tests.list dv/top_ds/tests.list)
+CHECK_LISTS    := dv/top/checks.list
 
 .PHONY: ci all lint lint-verilator mutants mutants-draw lint-slang test test-unit test-top test-ds-long elab \
         formal synth synth-rx synth-ds pnr pnr-synth pnr-layout pnr-equiv gate-sim coverage mutants \
@@ -56,13 +57,13 @@ lint-slang-%:
 # Tests
 # ----------------------------------------------------------------------------
 test:
-	$(SIM_RUN) --jobs $(JOBS) --only '$(ONLY)' $(UNIT_LISTS) $(TOP_LISTS)
+	$(SIM_RUN) --jobs $(JOBS) --only '$(ONLY)' $(UNIT_LISTS) $(TOP_LISTS) $(CHECK_LISTS)
 
 test-unit:
 	$(SIM_RUN) --jobs $(JOBS) --only '$(ONLY)' $(UNIT_LISTS)
 
 test-top:
-	$(SIM_RUN) --jobs $(JOBS) --only '$(ONLY)' $(TOP_LISTS)
+	$(SIM_RUN) --jobs $(JOBS) --only '$(ONLY)' $(TOP_LISTS) $(CHECK_LISTS)
 
 # Full-count DS runs, hours long, outside CI (README, section 9)
 test-ds-long:
