@@ -141,7 +141,9 @@ def synthesize(n_samples, bursts, rng, noise=0.0, impulses=(), adjacent=None):
 
     noise is the complex AWGN power in LSB^2 over the whole band (0 for
     silence between and under the bursts). impulses are (sample, length,
-    level_dbfs) tuples, each a short burst of random phase. adjacent is one
+    level_dbfs) tuples, each a short burst of random phase, or (sample,
+    length, level_dbfs, "square") for beats whose I and Q are of equal size
+    with random signs. adjacent is one
     neighbour (baud, level_dbfs, side), a list of them, or None, with side
     +1 above the channel and -1 below it. Returns I, Q as int arrays and a
     boolean array marking samples at full scale.
@@ -155,10 +157,15 @@ def synthesize(n_samples, bursts, rng, noise=0.0, impulses=(), adjacent=None):
         neighbours = [adjacent] if np.isscalar(adjacent[0]) else adjacent
         for baud, level_dbfs, side in neighbours:
             x += adjacent_channel(rng, n_samples, baud, level_dbfs, side)
-    for position, length, level_dbfs in impulses:
+    for impulse in impulses:
+        position, length, level_dbfs = impulse[:3]
         amplitude = np.sqrt(dbfs_power(level_dbfs))
-        x[position:position + length] += amplitude * np.exp(
-            1j * rng.uniform(0, 2 * np.pi, len(x[position:position + length])))
+        beats = len(x[position:position + length])
+        if impulse[3:] == ("square",):
+            angle = np.pi / 4 + np.pi / 2 * rng.integers(0, 4, beats)
+        else:
+            angle = rng.uniform(0, 2 * np.pi, beats)
+        x[position:position + length] += amplitude * np.exp(1j * angle)
     i = np.clip(np.round(x.real), -FULL_SCALE - 1, FULL_SCALE).astype(np.int64)
     q = np.clip(np.round(x.imag), -FULL_SCALE - 1, FULL_SCALE).astype(np.int64)
     clipped = (i == FULL_SCALE) | (i == -FULL_SCALE - 1) | (q == FULL_SCALE) | (q == -FULL_SCALE - 1)

@@ -39,6 +39,7 @@ import airframe
 import channel
 import scenarios_acq
 import scenarios_estimate
+import scenarios_header_bounds
 import scenarios_impulse_header
 import scenarios_meta
 import scenarios_reacq
@@ -99,7 +100,7 @@ class Frame:
         self.inverted = inverted
         self.absent = absent
         self.phase = phase              # carrier phase, random when None
-        self.impulses = []              # (symbol offset, samples, level dBFS)
+        self.impulses = []              # (symbol offset, samples, level dBFS[, shape])
         self.phase_steps = []           # (symbol, radians, symbols to turn)
         self.writes = []                # (symbol offset, register, data)
         self.clip = None                # expected header CLIP, None if free
@@ -390,6 +391,7 @@ for _x in (4, 6, 7, 8, 10):
     SCENARIOS["offset_awgn_ebn0_%d" % _x] = sc_awgn(float(_x), True)
 SCENARIOS.update(scenarios_acq.scenarios(sys.modules[__name__]))
 SCENARIOS.update(scenarios_estimate.scenarios(sys.modules[__name__]))
+SCENARIOS.update(scenarios_header_bounds.scenarios(sys.modules[__name__]))
 SCENARIOS.update(scenarios_impulse_header.scenarios(sys.modules[__name__]))
 SCENARIOS.update(scenarios_meta.scenarios(sys.modules[__name__]))
 SCENARIOS.update(scenarios_reacq.scenarios(sys.modules[__name__]))
@@ -450,6 +452,14 @@ def build(name, seed, timing=None):
         placements[ch], used = layout(plans[ch], np.random.default_rng([seed, ch, 1]))
         length = max(length, used)
 
+    # A fixed length keeps each channel's noise the same whichever channels
+    # run beside it, so one channel of a long run can be rerun alone.
+    fixed = scenario.get("beats_per_channel")
+    if fixed is not None:
+        if length > fixed:
+            raise SystemExit("%s: %d beats per channel needed, %d fixed" % (name, length, fixed))
+        length = fixed
+
     samples = {}
     records = []
     writes = [(0, channel_address(ch, REG_CFG),
@@ -459,8 +469,8 @@ def build(name, seed, timing=None):
         noise_rng = np.random.default_rng([seed, ch, 2])
         impulses = []
         for frame, burst in placements[ch]:
-            for offset, width, level in frame.impulses:
-                impulses.append((int(round(burst.centre(offset))), width, level))
+            for offset, *shape in frame.impulses:
+                impulses.append((int(round(burst.centre(offset))), *shape))
         i, q, clipped = channel.synthesize(length, [b for _, b in placements[ch]], noise_rng,
                                            plan.noise, impulses, plan.adjacent)
         if plan.fill == "saturated":
