@@ -212,9 +212,9 @@ def build(name, seed):
         waves = [wave for _, wave in placements[ch]]
         impulses = []
         for burst, wave in placements[ch]:
-            for symbol, width, level in getattr(burst, "impulses", []):
+            for symbol, *shape in getattr(burst, "impulses", []):
                 at = int(round(wave.centre(symbol * ds_channel.CHIPS)))
-                impulses.append((at, width, level))
+                impulses.append((at, *shape))
         noise = 0.0 if plan.noise_dbfs is None else channel.dbfs_power(plan.noise_dbfs)
         i, q, clipped = channel.synthesize(length, waves, noise_rng, noise, impulses,
                                            plan.neighbours or None)

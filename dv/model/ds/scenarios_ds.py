@@ -627,3 +627,7 @@ SCENARIOS = {
 for _ebn0 in (4, 5, 6, 7, 8):
     SCENARIOS["ber_%d" % _ebn0] = sc_ber(float(_ebn0), 8, 3, 64)
 SCENARIOS["ber_7_extremes"] = sc_ber(7.0, 8, 3, 64, extremes=True)
+
+import scenarios_ds_header  # noqa: E402
+
+SCENARIOS.update(scenarios_ds_header.scenarios(sys.modules[__name__]))
