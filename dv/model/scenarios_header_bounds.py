@@ -214,8 +214,10 @@ SURVEY_CHANNELS = {"impulse": 48, "short_0": 64, "short_1": 32, "short_2": 16, "
 
 # Channels picked from one survey seed, which the listed test must run with
 PICKED = {
+    "hdr_impulse_snr": ("hdr_impulse_snr", (7,)),
     "hdr_snr_9k6_4db": ("hdr_snr_9k6_4db", (51,)),
     "hdr_snr_4k8_4db": ("hdr_snr_4k8_4db", (7,)),
+    "hdr_snr_9k6_20db": ("hdr_snr_9k6_20db", (57,)),
     "hdr_snr_2k4_20db": ("hdr_snr_2k4_20db", (7,)),
     "hdr_rssi_4k8_4db": ("hdr_rssi_4k8", (7,)),
     "hdr_adjacent_strong": ("hdr_adjacent", (2, 39)),
