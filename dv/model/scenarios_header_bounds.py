@@ -217,6 +217,8 @@ PICKED = {
     "hdr_impulse_snr": ("hdr_impulse_snr", (7,)),
     "hdr_snr_9k6_4db": ("hdr_snr_9k6_4db", (51,)),
     "hdr_snr_4k8_4db": ("hdr_snr_4k8_4db", (7,)),
+    "hdr_snr_4k8_20db": ("hdr_snr_4k8_20db", (26,)),
+    "hdr_snr_2k4_4db": ("hdr_snr_2k4_4db", (3,)),
     "hdr_snr_9k6_20db": ("hdr_snr_9k6_20db", (57,)),
     "hdr_snr_2k4_20db": ("hdr_snr_2k4_20db", (7,)),
     "hdr_rssi_4k8_4db": ("hdr_rssi_4k8", (7,)),
