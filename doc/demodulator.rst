@@ -1193,12 +1193,14 @@ State        Unit and range                   Meaning
 phi          2^-24 turn, wraps                Loop phase
 F            2^-24 turn per symbol,           Frequency integrator
              -2^21 to 2^21 - 1
-A            LSB, 8 fraction bits             Average of abs(Re y)
+A            LSB, 2 fraction bits, 18 bits    Average of abs(Re y)
 N            LSB, 4 fraction bits, 20 bits    Average of the magnitude of y
 M            LSB, 4 fraction bits, signed     Lock metric
 LOCK         1 bit                            Lock state
-V            LSB^2, 8 fraction bits           EVM average
+V            LSB^2, 32 bits                   EVM average
 R            LSB, 3 fraction bits, 19 bits    Reference of the EVM deviation
+H            1 bit                            Hold of the symbol after an
+                                              outlier
 n            0 to 511, saturating             Symbols since the last restart
 r            2^-16 turn, wraps                Slip reference
 P, Q         8 LSB, 2 fraction bits, signed,  Turn average of the folded
@@ -1259,7 +1261,7 @@ towards minus infinity.
    where a_i = round(2^24 atan(2^-i) / (2 pi)), which is 2097152, 1238021,
    654136, 332050, 166669, 83416, 41718, 20860, 10430, 5215, 2608 and 1304.
    phi is set to Z_12 modulo 2^24, and to 0 when x is 0.
-5. Averages. The first symbol after a restart leaves A, R, V and M at
+5. Averages. The first symbol after a restart leaves A, R, V, M and H at
    zero, and the next one loads A, R and V directly. With
    g = min(8, floor(log2(n))) for n >= 1 and the EVM sample
 
@@ -1267,41 +1269,68 @@ towards minus infinity.
 
    where R_old is R before this symbol, the averages are updated as
 
-       A <- A + (abs(Re y) - A) 2^-g,
+       A <- A + round((abs(Re y) - A) 2^-g),
        R <- R + (abs(Re y) - R) 2^-min(3, g),
-       V <- V + (s - V) 2^-g,
+       V <- V + round((s - V) 2^-g),
        M <- M + ((abs(Re y) - abs(Im y)) - M) / 16  (LOCK_ALPHA).
 
-   The sample of the loading symbol (g = 0) is (Im y)^2 alone, because
-   R_old is still zero and the sample would otherwise hold the whole symbol
-   power. The difference abs(Re y) - floor(R_old) is limited to -65535 to
-   65535 and s to 2^32 - 1. From n = 8 on, a symbol with s > 8 V_old is an
-   outlier and leaves R and V unchanged (in the stored units the test is
-   32 s > V_old), while A and M are updated as usual. Every symbol then sets
-   n <- min(n + 1, 511).
+   round() is to the nearest unit of the stored value, 2^-2 LSB for A and
+   1 LSB^2 for V, with halves rounded up. In the stored units this is
+   floor((d + 2^(g - 1)) / 2^g) for g >= 1, d the difference in those
+   units. The sample of the loading symbol (g = 0) is (Im y)^2 alone,
+   because R_old is still zero and the sample would otherwise hold the
+   whole symbol power. The difference abs(Re y) - floor(R_old) is limited
+   to -65535 to 65535 and s to 2^32 - 1.
+
+   From n = 8 on, a symbol with s > 6 V_old is an outlier. An outlier and
+   the symbol after it are held: they leave R and V unchanged, and A too
+   when abs(Re y) <= floor(R_old), while M is updated as usual. H is set by an outlier and cleared by every other
+   symbol, and a symbol is held when it is an outlier or H was set before
+   it. Every symbol then sets n <- min(n + 1, 511) while the tag's TRACK is
+   high and n <- min(n + 1, 31) while it is low.
 
    The deviation is taken from R, which follows the level at the PLL within
    about 8 symbols, because the level of the data symbols can differ from
    that of the preamble by several percent. A deviation from A, which
    averages the whole burst, would add the square of that step to every
-   data symbol of a short frame. The outlier test keeps a single disturbed
-   symbol out of V, such as one whose samples were blanked or whose strobe
-   came a quarter symbol off. On Gaussian noise it drops one symbol in
-   about 3000 (e^-8) and lowers V by 0.3 %.
+   data symbol of a short frame. The outlier test keeps disturbed symbols
+   out of the averages, such as those whose samples were blanked or whose
+   strobe came a quarter symbol off. The matched filter spreads a blanked
+   stretch of up to 8 beats over the symbols on either side of it. The
+   symbols at its centre exceed 6 V, and the symbol after them, which can
+   read 3 to 7 V, is held with them. A is held as well where abs(Re y) of
+   such a symbol is low, but it follows a rise of the level, so a symbol
+   that reads high once moves A by its share alone. A lasting step of the
+   level by more than about a quarter at 20 dB Es/N0, without a restart,
+   makes every later symbol an outlier and holds R and V until the loop
+   restarts.
+   A fall of the level also holds A, and LOCK is then lost, as after the
+   end of a burst. On Gaussian noise the test drops one symbol in about 400
+   (e^-6) and lowers V by 2 %.
+
+   The limit of n before sync found gives the averages a time constant of
+   16 symbols until the frame is found. A burst whose preamble brought no
+   restart, because its carrier estimate landed on the noise ahead of it,
+   then reads as if the loop had restarted within its preamble, instead of
+   holding that noise in A and V to the end of a short frame. With the
+   rounding, the widths of A and V move the SNR of a frame by 0.012 dB at
+   most against exact averages, over 1,660 frames of 0 to 4 bytes
+   (``python3 dv/model/run_snr.py --case short --runs 32 --bands 4,20
+   --rounding``).
 6. Lock. LOCK is set when M exceeds half of A (``LOCK_ON``) and cleared
    when M falls below a quarter of A (``LOCK_OFF``), with the updated M and
-   A. In the stored units (A in 2^-8 LSB, M in 2^-4 LSB) the tests are
-   16 M > floor(A / 2) and 16 M < floor(A / 4). ``m_lock`` is the new LOCK.
+   A. In the stored units (A in 2^-2 LSB, M in 2^-4 LSB) the tests are
+   M > 2 A and M < A. ``m_lock`` is the new LOCK.
 7. SNR. With L(x) = 128 k + T(m) for an integer x >= 1, where k is the
    position of the leading one of x and m the six bits below it (zeros
    where x has fewer), and T(m) = round(128 log2(1 + (m + 0.5) / 64)),
 
-       SNR = round((2 L(floor(A)) - L(floor(V))) x 1541 / 2^14),
+       SNR = round((2 L(floor(A)) - L(V)) x 1541 / 2^14),
 
    limited to 0 to 255, is ``m_snr`` in 0.25 dB units (1541 / 2^14 is
-   4 x 10 log10(2) / 128). It is 0 when floor(A) is 0 and 255 when
-   floor(V) is 0. The estimate is Es/N0 = A^2 / V, because V holds the
-   noise of both components.
+   4 x 10 log10(2) / 128). It is 0 when floor(A) is 0 and 255 when V is 0.
+   The estimate is Es/N0 = A^2 / V, because V holds the noise of both
+   components.
 8. Slip. See section 7.2.
 9. Frequency. ``m_freq`` = side FREQ + floor(F / 2^(10 + RATE)), modulo
    2^16. One LSB of F is 2^-24 turn per symbol, which is 2^-(10 + RATE)
@@ -1330,31 +1359,53 @@ From a random phase with a frequency offset of up to 0.004 turn per symbol
 (38 Hz at 9.6 kbaud) and Es/N0 of 10 dB, LOCK is set within 40 symbols of
 the restart. The SNR estimate in tracking mode is within 1 dB of Es/N0 at
 10 and 20 dB after 1200 symbols. At the end of a short frame the averages
-have run over fewer symbols (g below 8), so the estimate is noisier, and it
-reads low by the phase and level errors of the first symbols, while the
-loops settle. The start phase and the EVM sample of the loading symbol keep the
-power of the first symbols out of V, which would otherwise hold a short
+have run over fewer symbols (g below 8), so the estimate is noisier. It
+also reads low, because the EVM samples of the symbols before sync found
+are 1.3 to 1.5 times the noise, against 1.2 to 1.35 times in tracking mode,
+from the phase noise of the acquisition loop and the timing error at the
+PLL's input. The start phase and the EVM sample of the loading symbol keep
+the power of the first symbols out of V, which would otherwise hold a short
 frame without noise near 20 dB. The noise of R raises V by about 3 %, so a
 long frame reads about 0.1 dB lower than with an exact reference.
 
-The model gives the header SNR errors below on delivered frames of 0 to 4
-bytes, with Ps from -40 to -20 dBFS and carrier and clock offsets spread
-over their ranges. Fewer frames are delivered at 4 dB, below the Eb/N0 of
-the acquisition target.
+The model gives the header SNR errors below on frames of 0 to 4 bytes, 12
+per channel and 20 to 60 symbols apart, on 96 channels per row, with Ps
+from -40 to -20 dBFS and carrier and clock offsets spread over their
+ranges (``python3 dv/model/run_snr.py --case short --runs 96``). Every
+delivered frame is counted, CRC errors included, and Frames gives those
+delivered of those sent. Fewer frames are delivered at 4 dB, below the
+Eb/N0 of the acquisition target. The three frames beyond 3 dB at 4 dB
+carry CRC errors, with phase errors of 40 to 60 degrees on their data
+symbols.
 
-=====  ======  =========  ==========  ==========  ==========  ============
-Rate   Es/N0   Frames     Mean (dB)   Low (dB)    High (dB)   Outside 3 dB
-=====  ======  =========  ==========  ==========  ==========  ============
-9.6    4       120        -0.60       -2.35       +1.05       0
-9.6    10      120        -0.76       -2.78       +0.81       0
-9.6    20      120        -0.88       -2.39       +0.71       0
-4.8    4       86         -0.58       -4.52       +1.41       3
-4.8    10      120        -0.70       -2.30       +0.60       0
-4.8    20      120        -0.96       -3.01       +0.42       1
-2.4    4       85         -0.60       -2.38       +1.14       0
-2.4    10      120        -0.72       -2.30       +0.96       0
-2.4    20      120        -1.05       -2.44       +0.61       0
-=====  ======  =========  ==========  ==========  ==========  ============
+=====  ==========  =========  =========  ========  =========  ============
+Rate   Es/N0 (dB)  Frames     Mean (dB)  Low (dB)  High (dB)  Outside 3 dB
+=====  ==========  =========  =========  ========  =========  ============
+9.6    4 to 4.5    597/1152   -0.55      -2.97     +2.72      0
+9.6    10          1152/1152  -0.65      -2.71     +1.63      0
+9.6    19.5 to 20  1152/1152  -0.74      -3.17     +1.37      1
+4.8    4 to 4.5    489/1152   -0.64      -3.17     +1.63      2
+4.8    10          1152/1152  -0.66      -3.67     +1.50      2
+4.8    19.5 to 20  1152/1152  -0.82      -2.68     +1.01      0
+2.4    4 to 4.5    472/1152   -0.67      -3.90     +2.05      1
+2.4    10          1151/1152  -0.65      -3.10     +1.42      1
+2.4    19.5 to 20  1152/1152  -0.93      -3.08     +1.56      1
+=====  ==========  =========  =========  ========  =========  ============
+
+The frames beyond 3 dB at 10 and 20 dB are within 0.7 dB of the bound and
+lie at 3.5 to 4.5 standard deviations of their row, the spread of an
+average over 50 to 80 symbols. The bound of 3 dB of the interface
+datasheet, section 6.4, is therefore not met on every frame in the model.
+
+With four blanked impulses of 6 beats at 30 dB above Ps in each payload of
+eight 32-byte frames per channel, from the third byte on, at 9.6 kbaud and
+15 dB Es/N0 with Ps from -35 to -25 dBFS, the model reads -0.51 dB on
+average over 768 frames, -1.62 dB at worst
+(``python3 dv/model/run_snr.py --case impulse --runs 96``). The same frames
+without impulses read -0.40 dB on average and -1.41 dB at worst (option
+``--impulses 0``). Frames of 32 bytes without impulses read -0.30 to
+-0.56 dB on average at 4, 10 and 20 dB, -1.42 dB at worst
+(``python3 dv/model/run_snr.py --case long --runs 24 --frames 4``).
 
 7.2 Cycle slips
 ---------------
@@ -1793,8 +1844,8 @@ burst       64     B (27), squelch (1), previous sample z(n - 1) (20), A (16)
 freq_est    251    C1, C4, C16 and T (192), P (23), count (5), state (2),
                    SOLVE and SETTLE step or h (5), guard (1), R (23)
 timing      206    Section 6.5
-pll         232    phi (24), F (22), A (24), N (20), M (21), LOCK (1), V (40),
-                   n (9), r (16), P and Q (32), R (19), GEN (4)
+pll         219    phi (24), F (22), A (18), N (20), M (21), LOCK (1), V (32),
+                   n (9), r (16), P and Q (32), R (19), H (1), GEN (4)
 sync        96     State (3), bit history (18), dotting run (4), dotting
                    flags (18), search timer (7), lost count (5), bit
                    count (4), byte index (7), length (7), CRC (16), INV or

@@ -28,8 +28,13 @@ PARAMS = dict(
     blank_factor=16.0, blank_floor=4.0, blank_hold=2, agc_step_run=8, gain_max=351.0,
     freq_limit=6144.0, sq_level=60, sync_err=1, dot_run=8,
     search_timeout=128, frame_timeout=16, slip_window=32, lock_alpha=1 / 16, slip_alpha=1 / 4,
-    lock_on=0.5, lock_off=0.25, pll_integ_limit=2.0 * np.pi / 8, evm_ref_g=3, evm_reject=8.0,
+    lock_on=0.5, lock_off=0.25, pll_integ_limit=2.0 * np.pi / 8, evm_ref_g=3, evm_reject=6.0,
+    evm_hold=1, hold_amplitude=True, acquisition_count=31, average_lsb=None,
 )
+
+# The PLL averages with outliers above 8 V, without holds and without the
+# limit of the symbol count before sync found
+EVM_PREVIOUS = dict(evm_reject=8.0, evm_hold=0, hold_amplitude=False, acquisition_count=511)
 
 # Loop gains. FLL: fraction of the frequency error removed per 4-sps sample
 # on random data at small offsets. Timing: cycle per LSB of the timing error
@@ -110,8 +115,13 @@ NORMALISED = dict(
 # frame_aborts: a slip or a lost lock aborts the frame (False lets every
 # frame run to its end, to score slips against the true phase)
 # evm_reference: the EVM deviation is taken from the fast reference R, and a
-# symbol whose EVM sample exceeds evm_reject times V leaves V and R (False:
-# from A, every symbol kept)
+# symbol whose EVM sample exceeds evm_reject times V leaves V and R, with the
+# evm_hold symbols after it, and A when hold_amplitude is set (False: from A,
+# every symbol kept). A is held only on a held symbol whose abs(Re y) is not
+# above R. While TRACK is low the symbol count stops at
+# acquisition_count. average_lsb = (A, V, nearest) steps A and V in those
+# units, rounded to nearest or down, as the stored averages are (None:
+# exact).
 OPTIONS = dict(
     estimator="sliding", freq_preset=None, search_from_dots=True, inband_squelch=True,
     timing_preset=True, pll_normalised=True, sync_on_lock=False, fll_wide_rates=(),
@@ -270,6 +280,7 @@ class Demodulator:
         self.metric = zeros()
         self.evm = zeros()
         self.reference = zeros()
+        self.held = zeros(int)
         self.symbols = zeros(int)
         self.slip_ref = zeros()
         self.in_phase = zeros()
@@ -319,6 +330,7 @@ class Demodulator:
                       self.evm, self.slip_ref, self.in_phase, self.quadrature):
             array[mask] = 0.0
         self.reference[mask] = 0.0
+        self.held[mask] = 0
         self.symbols[mask] = 0
         self.locked[mask] = False
 
@@ -704,23 +716,36 @@ class Demodulator:
         if self.o["evm_reference"]:
             # The deviation is taken from R, which settles within 8 symbols,
             # because the level at the PLL can step by several percent while
-            # A still averages the preamble. A symbol far outside V updates
-            # neither V nor R, so that one bad symbol cannot hold the average
-            # of a short frame.
+            # A still averages the preamble. A symbol far outside V and the
+            # symbol after it update neither V nor R, nor A where abs(Re y)
+            # is not above R, so that a blanked impulse cannot hold the
+            # average of a frame, while A follows a rise of the level.
             reference = self.reference[index]
             deviation = np.where(weight == 1.0, 0.0, np.abs(y.real) - np.floor(reference))
             sample = deviation ** 2 + y.imag ** 2
             gear = np.floor(np.log2(np.maximum(count, 1)))
             outlier = (gear >= 3) & (sample > p["evm_reject"] * self.evm[index])
-            weight_evm = np.where(outlier, 0.0, weight)
-            weight_reference = np.where(outlier | start, 0.0,
+            below = np.abs(y.real) <= np.floor(reference)
+            held = outlier | (self.held[index] > 0)
+            self.held[index] = np.where(outlier, p["evm_hold"], np.maximum(self.held[index] - 1, 0))
+            weight_evm = np.where(held, 0.0, weight)
+            weight_reference = np.where(held | start, 0.0,
                                         2.0 ** -np.minimum(p["evm_ref_g"], gear))
             self.reference[index] += (np.abs(y.real) - reference) * weight_reference
+            if p["hold_amplitude"]:
+                weight = np.where(held & below, 0.0, weight)
         else:
             deviation = np.where(weight == 1.0, 0.0, np.abs(y.real) - np.floor(amplitude))
             sample = deviation ** 2 + y.imag ** 2
-        self.evm[index] += (sample - self.evm[index]) * weight_evm
-        self.amplitude[index] += (np.abs(y.real) - amplitude) * weight
+        step_evm = (sample - self.evm[index]) * weight_evm
+        step_amplitude = (np.abs(y.real) - amplitude) * weight
+        if p["average_lsb"] is not None:
+            amplitude_lsb, evm_lsb, nearest = p["average_lsb"]
+            bias = 0.5 if nearest else 0.0
+            step_evm = np.floor(step_evm / evm_lsb + bias) * evm_lsb
+            step_amplitude = np.floor(step_amplitude / amplitude_lsb + bias) * amplitude_lsb
+        self.evm[index] += step_evm
+        self.amplitude[index] += step_amplitude
         self.metric[index] += ((np.abs(y.real) - np.abs(y.imag) - self.metric[index])
                                * np.where(start, 0.0, p["lock_alpha"]))
 
@@ -733,7 +758,10 @@ class Demodulator:
         weight = np.where(start, 0.0, p["slip_alpha"])
         self.in_phase[index] += (np.abs(y.real) - np.abs(y.imag) - self.in_phase[index]) * weight
         self.quadrature[index] += (folded - self.quadrature[index]) * weight
-        self.symbols[index] = np.minimum(n + 1, 511)
+        # Before sync found the count stops at acquisition_count, so the
+        # averages forget the noise ahead of a burst whose preamble brought
+        # no restart.
+        self.symbols[index] = np.minimum(n + 1, np.where(track, 511, p["acquisition_count"]))
         was = self.locked[index]
         locked = np.where(was, ~(self.metric[index] < p["lock_off"] * self.amplitude[index]),
                           self.metric[index] > p["lock_on"] * self.amplitude[index])
