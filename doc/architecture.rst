@@ -186,9 +186,9 @@ freq_est    ``mtk_freq_est``              Leaky sums, power and its slow
                                           reference, count, state, step
 pll         ``mtk_dd_pll``                Phase, frequency integrator,
                                           amplitude and magnitude
-                                          averages, lock, EVM average and
-                                          its reference, slip reference,
-                                          turn averages
+                                          averages, lock, EVM average, its
+                                          reference and outlier hold, slip
+                                          reference, turn averages
 sync        ``mtk_frame_sync``            State, bit history, counters,
                                           length, CRC, partial byte,
                                           polarity or owed REACQ,
@@ -212,7 +212,7 @@ timing                      206           SRAM macros
 fll history                 74            Two-port SRAM macros
 burst                       64            One 256 x 64 macro
 freq_est                    251           SRAM macros
-pll                         232           SRAM macros
+pll                         219           SRAM macros
 sync                        96            SRAM macros
 Total of the context        1,848
 registers (``mtk_regs``)    111           Four 256 x 32 two-port macros

@@ -555,7 +555,7 @@ handoff pending                  1            Flip-flops
 fll history                      74           Two-port SRAM macros
 track, corr                      709, 332     SRAM macros
 lock flag                        1            Flip-flops
-pll                              232          SRAM macros
+pll                              219          SRAM macros
 sync                             96           SRAM macros
 Total                            3,826
 registers (``mtk_regs``)         157          Five 256 x 32 two-port macros

@@ -41,14 +41,13 @@ module mtk_dd_pll #(
 
   localparam PHASE_W = 24;
   localparam INTEG_W = 22;
-  localparam AMP_W = 24;
-  localparam AMP_FRAC = 8;
+  localparam AMP_W = 18;
+  localparam AMP_FRAC = 2;
   localparam MAG_W = 20;
   localparam MAG_FRAC = 4;
   localparam METRIC_W = 21;
   localparam METRIC_FRAC = 4;
-  localparam EVM_W = 40;
-  localparam EVM_FRAC = 8;
+  localparam EVM_W = 32;
   localparam COUNT_W = 9;
   localparam SLIP_W = 16;
   localparam TURN_W = 16;
@@ -67,7 +66,8 @@ module mtk_dd_pll #(
   localparam ROW_TURN_RE_LSB = ROW_SLIP_LSB + SLIP_W;
   localparam ROW_TURN_IM_LSB = ROW_TURN_RE_LSB + TURN_W;
   localparam ROW_REF_LSB = ROW_TURN_IM_LSB + TURN_W;
-  localparam ROW_GEN_LSB = ROW_REF_LSB + REF_W;
+  localparam ROW_HOLD_BIT = ROW_REF_LSB + REF_W;
+  localparam ROW_GEN_LSB = ROW_HOLD_BIT + 1;
   localparam ROW_W = ROW_GEN_LSB + `MTK_GEN_W;
 
   // Loop gains as left shifts of the scaled error into 2^-24 turn units
@@ -98,7 +98,7 @@ module mtk_dd_pll #(
   localparam MAG_GEAR_MAX = 4;
   localparam [3:0] REF_GEAR_MAX = 4'd3;
   localparam [3:0] OUTLIER_GEAR = 4'd3;
-  localparam OUTLIER_SHIFT = 5;
+  localparam [COUNT_W-1:0] ACQ_COUNT_MAX = 9'd31;
   localparam SLIP_LEAK_SHIFT = 5;
 
   // Turn average of the folded square: samples in units of 2^TURN_SCALE LSB,
@@ -190,6 +190,7 @@ module mtk_dd_pll #(
   reg signed [TURN_W-1:0] turn_re_reg;
   reg signed [TURN_W-1:0] turn_im_reg;
   reg [REF_W-1:0] ref_reg;
+  reg hold_reg;
 
   always @(posedge clk) begin
     if (stage_reg[0]) begin
@@ -206,6 +207,7 @@ module mtk_dd_pll #(
         turn_re_reg  <= {TURN_W{1'b0}};
         turn_im_reg  <= {TURN_W{1'b0}};
         ref_reg      <= {REF_W{1'b0}};
+        hold_reg     <= 1'b0;
       end else begin
         phase_reg    <= row_rd_data[ROW_PHASE_LSB+:PHASE_W];
         integ_reg    <= row_rd_data[ROW_INTEG_LSB+:INTEG_W];
@@ -219,6 +221,7 @@ module mtk_dd_pll #(
         turn_re_reg  <= row_rd_data[ROW_TURN_RE_LSB+:TURN_W];
         turn_im_reg  <= row_rd_data[ROW_TURN_IM_LSB+:TURN_W];
         ref_reg      <= row_rd_data[ROW_REF_LSB+:REF_W];
+        hold_reg     <= row_rd_data[ROW_HOLD_BIT];
       end
     end
   end
@@ -475,27 +478,37 @@ module mtk_dd_pll #(
     end
   end
 
-  // A settling symbol leaves the count at zero with the other fields
+  // A settling symbol leaves the count at zero with the other fields.
+  // Before sync found the count stops at 31, so that the averages forget
+  // the noise ahead of a burst whose preamble brought no restart.
+  wire count_full = track ? (&count_reg) : (count_reg >= ACQ_COUNT_MAX);
+  wire [COUNT_W-1:0] count_stop = track ? count_reg : ACQ_COUNT_MAX;
   wire [COUNT_W-1:0] count_next = settle ? {COUNT_W{1'b0}} :
-                                  (&count_reg) ? count_reg : count_plus[COUNT_W-1:0];
+                                  count_full ? count_stop : count_plus[COUNT_W-1:0];
 
   // Amplitude and lock metric averages. An average stays between its old
-  // value and the sample, so the carry bit of each sum is never set.
+  // value and the sample, so the carry bit of each sum is never set. The
+  // step of A is rounded to nearest, halves up, by adding the last bit
+  // shifted out.
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [AMP_W:0] amp_step = $signed(
       {1'b0, abs_re, {AMP_FRAC{1'b0}}}
   ) - $signed(
       {1'b0, amp_reg}
   );
+  wire [AMP_W:0] amp_step_half = amp_step << 1;
   reg signed [AMP_W:0] amp_shift_reg;
+  reg amp_round_reg;
 
   always @(posedge clk) begin
     if (stage_reg[6]) begin
       amp_shift_reg <= start ? $signed({(AMP_W + 1) {1'b0}}) : (amp_step >>> gear);
+      amp_round_reg <= !start && amp_step_half[{1'b0, gear}];
     end
   end
 
-  wire signed [AMP_W:0] amp_sum = $signed({1'b0, amp_reg}) + amp_shift_reg;
+  wire signed [AMP_W:0] amp_sum = $signed({1'b0, amp_reg}) + amp_shift_reg +
+                                  $signed({{AMP_W{1'b0}}, amp_round_reg});
   wire [AMP_W-1:0] amp_next = amp_sum[AMP_W-1:0];
 
   wire signed [SYM_W:0] metric_sample = $signed({1'b0, abs_re}) - $signed({1'b0, abs_im});
@@ -557,6 +570,7 @@ module mtk_dd_pll #(
   wire [SYM_W:0] magnitude = {1'b0, abs_max} + {2'b00, abs_min[SYM_W-1:1]};
 
   reg bit_reg;
+  reg below_reg;
   reg [`MTK_SOFT_W-1:0] soft_reg;
   reg [AMP_W-1:0] amp_next_reg;
   reg [REF_W-1:0] ref_next_reg;
@@ -578,6 +592,7 @@ module mtk_dd_pll #(
   always @(posedge clk) begin
     if (stage_reg[7]) begin
       soft_reg        <= soft_next;
+      below_reg       <= (deviation <= 0);
       amp_next_reg    <= amp_next;
       ref_next_reg    <= ref_sum[REF_W-1:0];
       metric_next_reg <= metric_next;
@@ -666,31 +681,8 @@ module mtk_dd_pll #(
   end
 
   // ==========================================================================
-  // Stage 10: lock detector and reciprocal of the magnitude
+  // Stage 10: reciprocal of the magnitude
   // ==========================================================================
-  // Lock compares the metric with 1/2 (on) and 1/4 (off) of the amplitude
-  wire signed [AMP_W+1:0] metric_scaled = $signed(
-      {
-        {(AMP_W + 2 - METRIC_W - AMP_FRAC + METRIC_FRAC) {metric_next_reg[METRIC_W-1]}},
-        metric_next_reg,
-        {(AMP_FRAC - METRIC_FRAC) {1'b0}}
-      }
-  );
-  wire signed [AMP_W+1:0] lock_on_level = $signed({2'b00, amp_next_reg >> 1});
-  wire signed [AMP_W+1:0] lock_off_level = $signed({2'b00, amp_next_reg >> 2});
-  wire lock_next = lock_reg ? !(metric_scaled < lock_off_level) : (metric_scaled > lock_on_level);
-
-  reg lock_next_reg;
-
-  // Output flags are reset so that they are known before the first symbol
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      lock_next_reg <= 1'b0;
-    end else if (stage_reg[9]) begin
-      lock_next_reg <= lock_next;
-    end
-  end
-
   // Reciprocal from the leading one q of floor(N) and the bits below it,
   // issued with d Im y to the first multiplier
   localparam MAG_INT_W = MAG_W - MAG_FRAC;
@@ -863,41 +855,68 @@ module mtk_dd_pll #(
   wire [SUM_W-1:0] square_sum = {square_sum_high, square_low_reg[SPLIT_W-1:0]};
   wire [31:0] square = (|square_sum[SUM_W-1:32]) ? 32'hFFFF_FFFF : square_sum[31:0];
 
-  // Outlier test, square > 8 V with V in its 8 fraction bits. From the
-  // eighth symbol on, an outlier leaves V and R as they were.
+  // Outlier test, square > 6 V with 6 V formed from the row. From the
+  // eighth symbol on, an outlier and the symbol after it leave R and V as
+  // they were, and A where abs(Re y) is not above R, so that A still
+  // follows a rise of the level.
+  // 6 V = 4 V + 2 V is summed in two stages, split at SPLIT_W.
+  localparam SIX_W = EVM_W + 3;
+
+  wire [SIX_W-1:0] evm_four = {1'b0, evm_reg, 2'b00};
+  wire [SIX_W-1:0] evm_two = {2'b00, evm_reg, 1'b0};
+  reg [SPLIT_W:0] six_low_reg;
+  reg [SIX_W-1:0] evm_six_reg;
   reg [31:0] square_reg;
   reg outlier_reg;
 
   always @(posedge clk) begin
+    if (stage_reg[1]) begin
+      six_low_reg <= {1'b0, evm_four[SPLIT_W-1:0]} + {1'b0, evm_two[SPLIT_W-1:0]};
+    end
+    if (stage_reg[2]) begin
+      evm_six_reg <= {
+        evm_four[SIX_W-1:SPLIT_W] + evm_two[SIX_W-1:SPLIT_W] +
+            {{(SIX_W - SPLIT_W - 1) {1'b0}}, six_low_reg[SPLIT_W]},
+        six_low_reg[SPLIT_W-1:0]
+      };
+    end
     if (stage_reg[9]) begin
       square_reg <= square;
     end
     if (stage_reg[10]) begin
       outlier_reg <= (gear_reg >= OUTLIER_GEAR) &&
-                     ({{(EVM_W - OUTLIER_SHIFT - 32) {1'b0}}, square_reg} > evm_reg[EVM_W-1:OUTLIER_SHIFT]);
+                     ({{(SIX_W - 32) {1'b0}}, square_reg} > evm_six_reg);
     end
   end
 
-  // The average evm + ((square * 2^8 - evm) >>> g) is formed as
-  // evm - ceil(evm / 2^g) + square * 2^(8 - g), which is exact because g
-  // never exceeds the eight fraction bits. The negated ceiling is the
-  // complement of the floor, plus one when no set bit is shifted out.
-  wire [EVM_W-1:0] evm_below = evm_reg & ~({EVM_W{1'b1}} << gear_reg);
+  wire held = outlier_reg || hold_reg;
+  wire amp_held = held && below_reg;
+
+  // The average evm + round((square - evm) / 2^g), halves up, is formed as
+  // evm + ~(evm >> g) + (square >> g) + c. With a the low g bits of square
+  // plus 2^(g - 1), c is bit g - 1 of square, plus one when a is not below
+  // the low g bits of evm.
+  wire [GEAR_MAX-1:0] low_mask = ~({GEAR_MAX{1'b1}} << gear_reg);
+  wire [GEAR_MAX-1:0] half_mask = low_mask ^ (low_mask >> 1);
+  wire [GEAR_MAX-1:0] square_low_bits = (square[GEAR_MAX-1:0] & low_mask) ^ half_mask;
+  wire [GEAR_MAX-1:0] evm_low_bits = evm_reg[GEAR_MAX-1:0] & low_mask;
+  wire square_half = |(square[GEAR_MAX-1:0] & half_mask);
+  wire low_not_below = (square_low_bits >= evm_low_bits);
   reg [EVM_W-1:0] evm_term_reg;
   reg [EVM_W-1:0] square_term_reg;
-  reg evm_carry_reg;
+  reg [1:0] evm_round_reg;
 
   always @(posedge clk) begin
     if (stage_reg[9]) begin
       evm_term_reg    <= ~(evm_reg >> gear_reg);
-      square_term_reg <= {{(EVM_W - 32) {1'b0}}, square} << (EVM_FRAC - gear_reg);
-      evm_carry_reg   <= ~|evm_below;
+      square_term_reg <= square >> gear_reg;
+      evm_round_reg   <= {1'b0, square_half} + {1'b0, low_not_below};
     end
   end
 
   wire [SPLIT_W+1:0] evm_low = {2'b00, evm_reg[SPLIT_W-1:0]} + {2'b00, evm_term_reg[SPLIT_W-1:0]} +
                                {2'b00, square_term_reg[SPLIT_W-1:0]} +
-                               {{(SPLIT_W + 1) {1'b0}}, evm_carry_reg};
+                               {{SPLIT_W{1'b0}}, evm_round_reg};
   reg [SPLIT_W+1:0] evm_low_reg;
 
   always @(posedge clk) begin
@@ -913,7 +932,40 @@ module mtk_dd_pll #(
 
   always @(posedge clk) begin
     if (stage_reg[11]) begin
-      evm_next_reg <= (start_reg || outlier_reg) ? evm_reg : {evm_high, evm_low_reg[SPLIT_W-1:0]};
+      evm_next_reg <= (start_reg || held) ? evm_reg : {evm_high, evm_low_reg[SPLIT_W-1:0]};
+    end
+  end
+
+  // ==========================================================================
+  // Stage 12: lock detector
+  // ==========================================================================
+  reg [AMP_W-1:0] amp_final_reg;
+
+  always @(posedge clk) begin
+    if (stage_reg[11]) begin
+      amp_final_reg <= amp_held ? amp_reg : amp_next_reg;
+    end
+  end
+
+  // Lock compares the metric with 1/2 (on) and 1/4 (off) of the amplitude,
+  // M in 2^-4 LSB against A in 2^-2 LSB
+  localparam LOCK_W = METRIC_W + 1;
+
+  wire signed [LOCK_W-1:0] metric_wide = {metric_next_reg[METRIC_W-1], metric_next_reg};
+  wire signed [LOCK_W-1:0] lock_on_level = $signed(
+      {{(LOCK_W - AMP_W - 1) {1'b0}}, amp_final_reg, 1'b0}
+  );
+  wire signed [LOCK_W-1:0] lock_off_level = $signed({{(LOCK_W - AMP_W) {1'b0}}, amp_final_reg});
+  wire lock_next = lock_reg ? !(metric_wide < lock_off_level) : (metric_wide > lock_on_level);
+
+  reg lock_next_reg;
+
+  // Output flags are reset so that they are known before the first symbol
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lock_next_reg <= 1'b0;
+    end else if (stage_reg[12]) begin
+      lock_next_reg <= lock_next;
     end
   end
 
@@ -924,8 +976,8 @@ module mtk_dd_pll #(
   localparam MANT_W = 6;
   localparam LOG_FRAC = 7;
 
-  wire    [15:0] amp_int = amp_next_reg[AMP_W-1:AMP_FRAC];
-  wire    [31:0] evm_int = evm_next_reg[EVM_W-1:EVM_FRAC];
+  wire    [15:0] amp_int = amp_final_reg[AMP_W-1:AMP_FRAC];
+  wire    [31:0] evm_int = evm_next_reg;
   reg     [ 4:0] amp_msb;
   reg     [ 4:0] evm_msb;
   integer        msb_bit;
@@ -1019,7 +1071,7 @@ module mtk_dd_pll #(
   // ==========================================================================
   assign row_wr_data[ROW_PHASE_LSB+:PHASE_W]   = phase_next_reg;
   assign row_wr_data[ROW_INTEG_LSB+:INTEG_W]   = integ_next_reg;
-  assign row_wr_data[ROW_AMP_LSB+:AMP_W]       = amp_next_reg;
+  assign row_wr_data[ROW_AMP_LSB+:AMP_W]       = amp_final_reg;
   assign row_wr_data[ROW_MAG_LSB+:MAG_W]       = mag_next_reg;
   assign row_wr_data[ROW_METRIC_LSB+:METRIC_W] = metric_next_reg;
   assign row_wr_data[ROW_LOCK_BIT]             = lock_next_reg;
@@ -1028,7 +1080,8 @@ module mtk_dd_pll #(
   assign row_wr_data[ROW_SLIP_LSB+:SLIP_W]     = slip_ref_next;
   assign row_wr_data[ROW_TURN_RE_LSB+:TURN_W]  = turn_re_next_reg;
   assign row_wr_data[ROW_TURN_IM_LSB+:TURN_W]  = turn_im_next_reg;
-  assign row_wr_data[ROW_REF_LSB+:REF_W]       = outlier_reg ? ref_reg : ref_next_reg;
+  assign row_wr_data[ROW_REF_LSB+:REF_W]       = held ? ref_reg : ref_next_reg;
+  assign row_wr_data[ROW_HOLD_BIT]             = outlier_reg;
   assign row_wr_data[ROW_GEN_LSB+:`MTK_GEN_W]  = tag_reg[`MTK_TAG_GEN];
 
   // ==========================================================================

@@ -24,10 +24,15 @@ module mtk_dd_pll_checker #(
     input wire signed [    15:0] turn_re_next,
     input wire signed [    15:0] turn_im_next,
     input wire                   outlier,
-    input wire        [    39:0] evm_old,
-    input wire        [    39:0] evm_next,
+    input wire                   held,
+    input wire                   amp_held,
+    input wire        [    31:0] evm_old,
+    input wire        [    31:0] evm_next,
     input wire        [    18:0] ref_old,
-    input wire        [    18:0] ref_next
+    input wire        [    18:0] ref_next,
+    input wire        [    17:0] amp_old,
+    input wire        [    17:0] amp_next,
+    input wire        [     8:0] count_next
 );
 
   localparam LATENCY = 16;
@@ -132,17 +137,33 @@ module mtk_dd_pll_checker #(
   assert property (p_turn_range)
   else $error("mtk_dd_pll: turn average out of range at %0t", $time);
 
-  // An outlier symbol leaves the EVM average and its reference
+  // An outlier and the symbol after it leave the EVM average and its
+  // reference, and the amplitude average when abs(Re y) is not above R
   property p_outlier_held;
-    @(posedge clk) disable iff (!rst_n) row_wr_en && outlier |->
-      (evm_next == evm_old) && (ref_next == ref_old);
+    @(posedge clk) disable iff (!rst_n) row_wr_en && (outlier || held) |->
+      (evm_next == evm_old) && (ref_next == ref_old) && (!amp_held || (amp_next == amp_old));
   endproperty
   a_outlier_held :
   assert property (p_outlier_held)
-  else $error("mtk_dd_pll: outlier symbol changed V or R at %0t", $time);
+  else $error("mtk_dd_pll: outlier or held symbol changed V, R or A at %0t", $time);
 
   c_outlier :
   cover property (@(posedge clk) disable iff (!rst_n) row_wr_en && outlier);
+
+  c_held_after_outlier :
+  cover property (@(posedge clk) disable iff (!rst_n) row_wr_en && held && !outlier);
+
+  // Before sync found the symbol count stops at 31
+  localparam [8:0] ACQ_COUNT_MAX = 9'd31;
+
+  property p_count_in_acquisition;
+    @(posedge clk) disable iff (!rst_n) row_wr_en && !m_tag[`MTK_TAG_TRACK] |->
+      (count_next <= ACQ_COUNT_MAX);
+  endproperty
+  a_count_in_acquisition :
+  assert property (p_count_in_acquisition)
+  else $error("mtk_dd_pll: symbol count %0d above 31 before sync found at %0t", count_next,
+              $time);
 
 endmodule
 
@@ -167,8 +188,13 @@ bind mtk_dd_pll mtk_dd_pll_checker #(
     .turn_re_next(turn_re_next_reg),
     .turn_im_next(turn_im_next_reg),
     .outlier  (outlier_reg),
+    .held     (held),
+    .amp_held (amp_held),
     .evm_old  (evm_reg),
     .evm_next (evm_next_reg),
     .ref_old  (ref_reg),
-    .ref_next (row_wr_data[ROW_REF_LSB+:REF_W])
+    .ref_next (row_wr_data[ROW_REF_LSB+:REF_W]),
+    .amp_old  (amp_reg),
+    .amp_next (amp_final_reg),
+    .count_next(count_next_reg)
 );

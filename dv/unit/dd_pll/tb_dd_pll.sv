@@ -147,6 +147,7 @@ module tb_dd_pll #(
   bit     model_lock        [N];
   longint model_evm         [N];
   longint model_ref         [N];
+  bit     model_hold        [N];
   int     model_count       [N];
   longint model_slip_ref    [N];
   longint model_turn_re     [N];
@@ -245,6 +246,8 @@ module tb_dd_pll #(
     longint dev;
     longint square;
     bit     outlier;
+    bit     held;
+    longint step;
     int     gear;
     longint log_amp;
     longint log_evm;
@@ -272,6 +275,7 @@ module tb_dd_pll #(
       model_lock[ch] = 0;
       model_evm[ch] = 0;
       model_ref[ch] = 0;
+      model_hold[ch] = 0;
       model_count[ch] = 0;
       model_slip_ref[ch] = 0;
       model_turn_re[ch] = 0;
@@ -324,14 +328,22 @@ module tb_dd_pll #(
       model_phase[ch] = (model_phase[ch] + (error <<< (track ? 6 : 8)) +
                          model_integ[ch]) & 24'hFF_FFFF;
 
-      model_amp[ch] = model_amp[ch] + (((abs_re <<< 8) - model_amp[ch]) >>> gear);
-
-      // EVM sample against the reference R, skipped above 8 V
+      // EVM sample against the reference R. Above 6 V it is an outlier,
+      // which holds R and V, and so does the symbol after it. A held symbol
+      // holds A as well when abs(Re y) is not above R.
       dev = (gear == 0) ? 0 : clamp(abs_re - (model_ref[ch] >>> 3), -65535, 65535);
       square = clamp(dev * dev + y_im * y_im, 0, 64'hFFFF_FFFF);
-      outlier = (gear >= 3) && (square * 32 > model_evm[ch]);
-      if (!outlier) begin
-        model_evm[ch] = model_evm[ch] + (((square <<< 8) - model_evm[ch]) >>> gear);
+      outlier = (gear >= 3) && (square > 6 * model_evm[ch]);
+      held = outlier || model_hold[ch];
+      model_hold[ch] = outlier;
+      // A in 2^-2 LSB and V in LSB^2, steps rounded to nearest, halves up
+      if (!held || abs_re > (model_ref[ch] >>> 3)) begin
+        step = (abs_re <<< 2) - model_amp[ch];
+        model_amp[ch] = model_amp[ch] + ((step + ((64'sd1 <<< gear) >>> 1)) >>> gear);
+      end
+      if (!held) begin
+        step = square - model_evm[ch];
+        model_evm[ch] = model_evm[ch] + ((step + ((64'sd1 <<< gear) >>> 1)) >>> gear);
         model_ref[ch] = model_ref[ch] + (((abs_re <<< 3) - model_ref[ch]) >>> ((gear > 3) ? 3 : gear));
       end
       model_metric[ch] = model_metric[ch] + ((((abs_re - abs_im) <<< 4) - model_metric[ch]) >>> 4);
@@ -348,17 +360,23 @@ module tb_dd_pll #(
     end
     turn = (turn_re_old < 0) && (model_turn_re[ch] < 0) &&
            ((turn_im_old < 0) != (model_turn_im[ch] < 0));
-    if (model_count[ch] < 511) model_count[ch]++;
+    // Before sync found the count stops at 31
+    if (track) begin
+      if (model_count[ch] < 511) model_count[ch]++;
+    end else begin
+      model_count[ch] = (model_count[ch] >= 31) ? 31 : model_count[ch] + 1;
+    end
 
-    if (!model_lock[ch]) model_lock[ch] = (16 * model_metric[ch] > (model_amp[ch] >>> 1));
-    else model_lock[ch] = !(16 * model_metric[ch] < (model_amp[ch] >>> 2));
+    // M in 2^-4 LSB against A in 2^-2 LSB
+    if (!model_lock[ch]) model_lock[ch] = (model_metric[ch] > 2 * model_amp[ch]);
+    else model_lock[ch] = !(model_metric[ch] < model_amp[ch]);
     exp_lock = model_lock[ch];
 
-    if ((model_amp[ch] >>> 8) == 0) exp_snr = 0;
-    else if ((model_evm[ch] >>> 8) == 0) exp_snr = 255;
+    if ((model_amp[ch] >>> 2) == 0) exp_snr = 0;
+    else if (model_evm[ch] == 0) exp_snr = 255;
     else begin
-      log_amp = log_value(model_amp[ch] >>> 8);
-      log_evm = log_value(model_evm[ch] >>> 8);
+      log_amp = log_value(model_amp[ch] >>> 2);
+      log_evm = log_value(model_evm[ch]);
       snr = ((2 * log_amp - log_evm) * 1541 + 8192) >>> 14;
       exp_snr = int'(clamp(snr, 0, 255));
     end
@@ -388,6 +406,7 @@ module tb_dd_pll #(
       model_lock[ch] = 0;
       model_evm[ch] = 0;
       model_ref[ch] = 0;
+      model_hold[ch] = 0;
       model_count[ch] = 0;
       model_slip_ref[ch] = 0;
       model_turn_re[ch] = 0;
@@ -741,38 +760,63 @@ module tb_dd_pll #(
   endtask
 
   // ==========================================================================
-  // Short frames with one blanked symbol and a level step
+  // Short frames with blanked symbols, a level step and a noise lead
   // ==========================================================================
-  // Each frame restarts the loop and lasts 64 symbols. One symbol between 8
-  // and 40 is zero, as after blanking, and the level rises by the given
-  // factor at symbol 40, where tracking starts. The SNR of the last symbol
-  // must be within 3 dB of Es/N0.
-  task automatic run_short(input real snr_db, input int frames, input real step);
+  // Each frame restarts the loop and lasts 64 symbols after a lead of noise
+  // alone at lead_level times the symbol amplitude, which brings no restart.
+  // A frame carries blanked stretches of blank_run zero symbols, the symbol
+  // after each scaled by edge, like the edge of a stretch that the matched
+  // filter spreads. With one stretch it falls between symbols 8 and 40,
+  // otherwise the stretches are spread over symbols 8 to 56. The level rises
+  // by the given factor at symbol 40, where tracking starts. The SNR of the
+  // last symbol must be within bound quarter dB of Es/N0.
+  task automatic run_short(input real snr_db, input int frames, input real step,
+                           input int blanks, input int blank_run, input real edge_scale, input int lead,
+                           input real lead_level, input int bound);
     real re;
     real im;
     int  expected;
-    int  blank;
+    int  blank       [4];
     int  low = 255;
     int  high = 0;
+    int  k;
+    bit  zero;
+    bit  after;
+    real scale;
     expected = $rtoi(4.0 * snr_db + 0.5);
     for (int f = 0; f < frames; f++) begin
-      blank = 8 + int'($urandom % 33);
+      if (blanks == 1) blank[0] = 8 + int'($urandom % 33);
+      else for (int b = 0; b < blanks; b++) blank[b] = 8 + b * (48 / blanks) + int'($urandom % 5);
       for (int ch = 0; ch < N; ch++) new_scenario(ch, snr_db, 0.002);
-      for (int k = 0; k < 64; k++) begin
+      for (int j = 0; j < lead + 64; j++) begin
+        k = j - lead;
+        zero  = 1'b0;
+        after = 1'b0;
+        for (int b = 0; b < blanks; b++) begin
+          if (k >= blank[b] && k < blank[b] + blank_run) zero = 1'b1;
+          if (k == blank[b] + blank_run) after = 1'b1;
+        end
         for (int ch = 0; ch < N; ch++) begin
           if (k == 40) amp[ch] = amp[ch] * step;
+          scale = after ? edge_scale : 1.0;
           next_symbol(ch, 1'b0, re, im);
-          if (k == blank) begin
+          if (k < 0) begin
+            re = lead_level * amp[ch] * gauss();
+            im = lead_level * amp[ch] * gauss();
+          end else if (zero) begin
             re = 0.0;
             im = 0.0;
+          end else if (after) begin
+            re = scale * re;
+            im = scale * im;
           end
-          send(ch, re, im, k == 0, k >= 40, 1'b0);
+          send(ch, re, im, j == 0, k >= 40, 1'b0);
           if (k == 63) begin
             if (out_snr < low) low = out_snr;
             if (out_snr > high) high = out_snr;
-            if (out_snr > expected + 12 || out_snr < expected - 12) begin
-              $error("seed %0d ch %0d frame %0d: SNR %0d quarter dB, expected %0d +- 12", seed,
-                     ch, f, out_snr, expected);
+            if (out_snr > expected + bound || out_snr < expected - bound) begin
+              $error("seed %0d ch %0d frame %0d: SNR %0d quarter dB, expected %0d +- %0d", seed,
+                     ch, f, out_snr, expected, bound);
               errors++;
             end
           end
@@ -921,6 +965,12 @@ module tb_dd_pll #(
     real level_step;
     int  lock_bound;
     int  frames;
+    int  blanks;
+    int  blank_run;
+    real edge_scale;
+    int  lead;
+    real lead_level;
+    int  bound;
     // The simulator seeds the generator; the first draw names the stream
     seed = $urandom;
     if (!$value$plusargs("mode=%s", mode)) mode = "lock";
@@ -928,6 +978,12 @@ module tb_dd_pll #(
     if (!$value$plusargs("lock_bound=%d", lock_bound)) lock_bound = 40;
     if (!$value$plusargs("frames=%d", frames)) frames = 50;
     if (!$value$plusargs("level_step=%f", level_step)) level_step = 1.0;
+    if (!$value$plusargs("blanks=%d", blanks)) blanks = 1;
+    if (!$value$plusargs("blank_run=%d", blank_run)) blank_run = 1;
+    if (!$value$plusargs("edge=%f", edge_scale)) edge_scale = 1.0;
+    if (!$value$plusargs("lead=%d", lead)) lead = 0;
+    if (!$value$plusargs("lead_level=%f", lead_level)) lead_level = 0.7;
+    if (!$value$plusargs("bound=%d", bound)) bound = 12;
     if (!$value$plusargs("amp_min=%f", amp_min)) amp_min = 2048.0;
     if (!$value$plusargs("amp_max=%f", amp_max)) amp_max = 4096.0;
     amp_log = $test$plusargs("amp_log");
@@ -950,7 +1006,8 @@ module tb_dd_pll #(
       "step":   run_freq_step(400, 200, 0.04, 24);
       "invert": run_invert(3000);
       "snr":    run_snr(snr_db, 1200, 2000);
-      "short":  run_short(snr_db, frames, level_step);
+      "short":
+      run_short(snr_db, frames, level_step, blanks, blank_run, edge_scale, lead, lead_level, bound);
       "reset":  run_reset();
       "settle": run_settle(1800);
       "level":  run_level_step(600);
