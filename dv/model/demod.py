@@ -109,6 +109,8 @@ NORMALISED = dict(
 # "turn" (the averaged squared symbol turns past a half cycle) or "both"
 # frame_aborts: a slip or a lost lock aborts the frame (False lets every
 # frame run to its end, to score slips against the true phase)
+# narrow_taps: narrow band-edge pair (a, b) in place of NARROW, stored newest
+# input first (None: NARROW)
 # evm_reference: the EVM deviation is taken from the fast reference R, and a
 # symbol whose EVM sample exceeds evm_reject times V leaves V and R (False:
 # from A, every symbol kept)
@@ -118,7 +120,7 @@ OPTIONS = dict(
     search_from_estimate=True, fll_acq="track", sliding=None, normalised=None,
     fll_scale=1.0, band_limit=True, event_delay=EVENT_DELAY, timeout_reacq="settle",
     slip_detector="both", frame_aborts=True, evm_reference=True,
-    settled_timeout=True,
+    settled_timeout=True, narrow_taps=None,
 )
 
 # the acquisition before the estimator redesign
@@ -158,9 +160,14 @@ def band_edge_taps(f0, width):
 
 
 # Taps are stored so that index 0 multiplies the newest input, which is
-# h(-16) in y(k) = sum h(n) x(k - 16 - n).
+# h(-16) in y(k) = sum h(n) x(k - 16 - n). The narrow lobes end at 0.725 of
+# the symbol rate (7.0 kHz at 9.6 kbaud), where a neighbour 12.5 kHz away is
+# still in its roll-off. NARROW_GAIN sets the FLL detector's slope.
+NARROW_F0 = 0.55
+NARROW_W = 0.35
+NARROW_GAIN = 0.59
 MF = rrc_taps() * 8.0
-NARROW = tuple(taps * 4.0 for taps in band_edge_taps(0.625, 0.5))
+NARROW = tuple(taps * 4.0 * NARROW_GAIN for taps in band_edge_taps(NARROW_F0, NARROW_W))
 WIDE = tuple(taps * 16.0 for taps in band_edge_taps(1.0, 1.5))
 
 # FLL detector slope on random data, 4 Im(A conj B) per frequency word at
@@ -173,8 +180,10 @@ def cic_weights(decimation):
     return np.convolve(box, box) / decimation ** 2
 
 
-def calibrate():
+def calibrate(pairs=None):
     """FLL detector slopes on a noise-free random-data signal at 64 rms."""
+    pairs = pairs or (("fll_narrow", NARROW), ("fll_wide", WIDE))
+    slopes_of = {}
     rng = np.random.default_rng(7)
     symbols = rng.choice([-1.0, 1.0], 4000)
     upsampled = np.zeros(len(symbols) * 4)
@@ -182,15 +191,15 @@ def calibrate():
     x = np.convolve(upsampled, rrc_taps())[HALF:HALF + len(upsampled)]
     x *= 64.0 * np.sqrt(2.0) / np.std(x)
     t = np.arange(len(x))
-    for name, pair in (("fll_narrow", NARROW), ("fll_wide", WIDE)):
+    for name, pair in pairs:
         slopes = []
         for freq in (-64.0, 64.0):
             y = x * np.exp(2j * np.pi * freq * t / 65536.0)
             a = np.convolve(y, pair[0])[TAPS:len(y)]
             b = np.convolve(y, pair[1])[TAPS:len(y)]
             slopes.append(np.mean(4 * np.imag(a * np.conj(b))) / freq)
-        SCALE[name] = float(np.mean(slopes))
-    return SCALE
+        slopes_of[name] = float(np.mean(slopes))
+    return slopes_of
 
 
 def bit_errors(a, b):
@@ -204,7 +213,7 @@ def bit_errors(a, b):
 class Demodulator:
     def __init__(self, count, rate, gains=None, params=None, options=None):
         if SCALE["fll_narrow"] is None:
-            calibrate()
+            SCALE.update(calibrate())
         self.count = count
         self.rate = rate
         self.decimation = 1 << rate
@@ -216,6 +225,11 @@ class Demodulator:
         self.beat = 0
         self.index = 0
         self.weights = cic_weights(self.decimation)
+        self.mf_taps = MF
+        self.narrow = NARROW if self.o["narrow_taps"] is None else self.o["narrow_taps"]
+        self.fll_slope = SCALE["fll_narrow"]
+        if self.o["narrow_taps"] is not None:
+            self.fll_slope = calibrate((("fll_narrow", self.narrow),))["fll_narrow"]
         zeros = lambda dtype=float: np.zeros(count, dtype=dtype)
 
         # AGC
@@ -579,8 +593,8 @@ class Demodulator:
             self.band = {k: self.line[:, k] for k in (0, 1, 4, 16)}
         if self.o["inband_squelch"]:
             self.inband(self.band[0])
-        mf = self.line @ MF
-        a_narrow, b_narrow = self.line @ NARROW[0], self.line @ NARROW[1]
+        mf = self.line @ self.mf_taps
+        a_narrow, b_narrow = self.line @ self.narrow[0], self.line @ self.narrow[1]
 
         # carrier estimate
         if self.o["estimator"] == "window" and self.o["freq_preset"] is None:
@@ -595,7 +609,7 @@ class Demodulator:
 
         # FLL correction, applied three samples later
         slope = self.decimation
-        e_narrow = 4 * np.imag(a_narrow * np.conj(b_narrow)) / (SCALE["fll_narrow"] * slope)
+        e_narrow = 4 * np.imag(a_narrow * np.conj(b_narrow)) / (self.fll_slope * slope)
         if self.rate in self.o["fll_wide_rates"]:
             a_wide, b_wide = self.line @ WIDE[0], self.line @ WIDE[1]
             e_acq = 4 * np.imag(a_wide * np.conj(b_wide)) / (SCALE["fll_wide"] * slope)
