@@ -890,30 +890,34 @@ after the correction.
 All filters have 33 taps at 4 sps, indexed n = -16 to 16, with t = n / 4 in
 symbols. The matched filter is the root-raised-cosine pulse with a roll-off
 of 0.25. A band-edge pair is defined by a centre f0 and a width W, both in
-units of the symbol rate. Its lobe is
+units of the symbol rate, and a gain g. Its lobe is
 
     L(t) = cos(pi W t) / (1 - 4 W^2 t^2)
 
 (the limit at 4 W^2 t^2 = 1 is pi / 4), and its even and odd parts are
 
-    a(n) = L(t) cos(2 pi f0 t),   b(n) = L(t) sin(2 pi f0 t).
+    a(n) = g L(t) cos(2 pi f0 t),   b(n) = g L(t) sin(2 pi f0 t).
 
 With A = x * a and B = x * b, the upper filter is A + jB and the lower one
 A - jB. The two pairs are listed below. The wide pair is no longer used by
 the FLL (section 4.2), and the filter array may drop it.
 
-========  =====  =====  ==========================================
-Pair      f0     W      Use
-========  =====  =====  ==========================================
-Narrow    0.625  0.5    FLL and timing, every rate and mode
-Wide      1.0    1.5    Not used
-========  =====  =====  ==========================================
+========  =====  =====  =====  ======================================
+Pair      f0     W      g      Use
+========  =====  =====  =====  ======================================
+Narrow    0.55   0.35   0.59   FLL and timing, every rate and mode
+Wide      1.0    1.5    1      Not used
+========  =====  =====  =====  ======================================
 
-The narrow lobes are centred on the band edges at +-(1 + 0.25) / 2 and
-span 0.375 to 0.875 and -0.875 to -0.375, so their inner halves cover the
-roll-off band. The two tones of the alternating preamble at +-0.5 fall on
-the inner slopes of the lobes, where a carrier offset raises the power in
-one lobe and lowers it in the other.
+The narrow lobes span 0.375 to 0.725 and -0.725 to -0.375, so they cover the
+roll-off band and end at 7.0 kHz at 9.6 kbaud. A neighbour 12.5 kHz away at
+9.6 kbaud is still in its own roll-off there, because its spectrum begins at
+6.5 kHz, so little of it enters the FLL. Lobes that reach 8.4 kHz take in
+enough of a neighbour 10 dB above the burst to drag the carrier within a
+short frame and lower its header SNR (section 10.4). The two tones of the
+alternating preamble at +-0.5 fall on the inner slopes of the lobes, where a
+carrier offset raises the power in one lobe and lowers it in the other. The
+gain g sets the slope of the FLL error on random data (section 6.1).
 
 The matched filter uses the root-raised-cosine pulse for a symbol period of
 1, whose centre value is 0.75 + 1 / pi (at t = 1 and t = -1 the usual limit
@@ -951,9 +955,9 @@ Wide pair outputs A, B     16     6      Gain 16
 A noise-free RRC-shaped BPSK signal at the AGC level (64 rms per component
 at the filter input) gives a matched-filter symbol peak of about 2900,
 between 2^11 and 2^12. On the same signal the narrow outputs are about
-390 rms and the wide ones about 470 rms per component. A full-scale input
+420 rms and the wide ones about 470 rms per component. A full-scale input
 cannot overflow. The largest possible output magnitudes are 25992 for the
-matched filter, 17788 for the narrow pair and 20032 for the wide pair, so
+matched filter, 14396 for the narrow pair and 20032 for the wide pair, so
 the saturation never acts on a 10-bit input.
 
 6 Timing recovery and interpolation
@@ -984,9 +988,10 @@ frequency error per 4-sps sample on random data in either mode. The rate
 scales with the square of the signal level at the filters.
 
 On the preamble the correction of the narrow pair peaks at an offset of
-0.125 of the symbol rate (1.2 kHz at 9.6 kbaud), where one tone sits at the
-centre of its lobe and the other has left its own. It falls to half of the
-peak at 0.25 (2.4 kHz) and to zero at 0.375. The 16-sample delay of the
+0.075 of the symbol rate (720 Hz at 9.6 kbaud). It falls to half of the peak
+at 0.14 and to zero at 0.25 (2.4 kHz), which is enough, because the FLL only
+tracks what the carrier estimate leaves (section 4.2). Up to 0.025 its slope
+on the preamble is 6.6 times that on random data. The 16-sample delay of the
 filters and the three samples of the history delay the loop by about 19
 samples, which is short against the time constant of the loop.
 
@@ -1031,11 +1036,11 @@ which is Im(U conj(L) exp(-j 2 pi (theta + 1/4))) scaled. The quarter cycle
 puts the NCO wrap one 4-sps sample after the symbol centre, which is where
 the interpolator of section 6.4 expects it. A positive e advances the NCO.
 On a noise-free signal e varies with the timing offset as a sine of one
-cycle per symbol, with an amplitude of about 2500 on the alternating
+cycle per symbol, with an amplitude of about 2900 on the alternating
 preamble and 1600 on random data. On random data e also carries
-self-noise, about 280 rms at the zero crossings and 1500 rms at the peaks,
-which the narrow pair keeps small at the crossings because its lobes lie in
-the roll-off band.
+self-noise, about 390 rms at the zero crossings and 1500 rms at the peaks,
+which the narrow pair keeps small at the crossings because its lobes lie
+mostly in the roll-off band.
 
 6.3 Loop and NCO
 ----------------
