@@ -39,23 +39,23 @@ module mtk_filter_coeffs (
       // narrow a
       3'd1: begin
         case (tap)
-          5'd0: coeff = 12'sd68;
-          5'd1: coeff = 12'sd40;
-          5'd2: coeff = -12'sd25;
-          5'd3: coeff = -12'sd40;
-          5'd4: coeff = 12'sd0;
-          5'd5: coeff = -12'sd12;
-          5'd6: coeff = -12'sd127;
-          5'd7: coeff = -12'sd194;
-          5'd8: coeff = 12'sd0;
-          5'd9: coeff = 12'sd381;
-          5'd10: coeff = 12'sd535;
-          5'd11: coeff = 12'sd136;
-          5'd12: coeff = -12'sd569;
-          5'd13: coeff = -12'sd878;
-          5'd14: coeff = -12'sd369;
-          5'd15: coeff = 12'sd561;
-          5'd16: coeff = 12'sd1024;
+          5'd0: coeff = 12'sd8;
+          5'd1: coeff = 12'sd53;
+          5'd2: coeff = 12'sd82;
+          5'd3: coeff = 12'sd31;
+          5'd4: coeff = -12'sd103;
+          5'd5: coeff = -12'sd221;
+          5'd6: coeff = -12'sd191;
+          5'd7: coeff = 12'sd25;
+          5'd8: coeff = 12'sd299;
+          5'd9: coeff = 12'sd406;
+          5'd10: coeff = 12'sd210;
+          5'd11: coeff = -12'sd192;
+          5'd12: coeff = -12'sd511;
+          5'd13: coeff = -12'sd483;
+          5'd14: coeff = -12'sd92;
+          5'd15: coeff = 12'sd390;
+          5'd16: coeff = 12'sd604;
           default: coeff = 12'sd0;
         endcase
       end
@@ -85,22 +85,22 @@ module mtk_filter_coeffs (
       // narrow b
       3'd3: begin
         case (tap)
-          5'd0: coeff = 12'sd0;
-          5'd1: coeff = 12'sd60;
-          5'd2: coeff = 12'sd59;
-          5'd3: coeff = 12'sd8;
-          5'd4: coeff = 12'sd0;
-          5'd5: coeff = 12'sd59;
-          5'd6: coeff = 12'sd53;
-          5'd7: coeff = -12'sd129;
-          5'd8: coeff = -12'sd341;
-          5'd9: coeff = -12'sd255;
-          5'd10: coeff = 12'sd222;
-          5'd11: coeff = 12'sd683;
-          5'd12: coeff = 12'sd569;
-          5'd13: coeff = -12'sd175;
-          5'd14: coeff = -12'sd892;
-          5'd15: coeff = -12'sd839;
+          5'd0: coeff = -12'sd26;
+          5'd1: coeff = -12'sd22;
+          5'd2: coeff = 12'sd42;
+          5'd3: coeff = 12'sd128;
+          5'd4: coeff = 12'sd142;
+          5'd5: coeff = 12'sd17;
+          5'd6: coeff = -12'sd191;
+          5'd7: coeff = -12'sd319;
+          5'd8: coeff = -12'sd217;
+          5'd9: coeff = 12'sd98;
+          5'd10: coeff = 12'sd412;
+          5'd11: coeff = 12'sd465;
+          5'd12: coeff = 12'sd166;
+          5'd13: coeff = -12'sd296;
+          5'd14: coeff = -12'sd580;
+          5'd15: coeff = -12'sd456;
           5'd16: coeff = 12'sd0;
           default: coeff = 12'sd0;
         endcase

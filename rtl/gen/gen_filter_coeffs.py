@@ -6,8 +6,9 @@
 
 The filters are those of the demodulation algorithm, section 5: a 33-tap
 root-raised-cosine matched filter and two band-edge pairs, all at 4 samples
-per symbol. Coefficients are rounded to COEF_W bits with COEF_FRAC fraction
-bits, half away from zero.
+per symbol. Each band-edge lobe is scaled by the gain of its pair, and the
+coefficients are rounded to COEF_W bits with COEF_FRAC fraction bits, half
+away from zero.
 """
 
 import argparse
@@ -23,12 +24,12 @@ COEF_FRAC = 10
 
 # Filter codes, in the order of the multiplier schedule
 FILTERS = [
-    # code, name, kind, f0, W
-    (0, "matched filter", "rrc", None, None),
-    (1, "narrow a", "even", 0.625, 0.5),
-    (2, "wide a", "even", 1.0, 1.5),
-    (3, "narrow b", "odd", 0.625, 0.5),
-    (4, "wide b", "odd", 1.0, 1.5),
+    # code, name, kind, f0, W, gain
+    (0, "matched filter", "rrc", None, None, 1.0),
+    (1, "narrow a", "even", 0.55, 0.35, 0.59),
+    (2, "wide a", "even", 1.0, 1.5, 1.0),
+    (3, "narrow b", "odd", 0.55, 0.35, 0.59),
+    (4, "wide b", "odd", 1.0, 1.5, 1.0),
 ]
 
 
@@ -52,13 +53,13 @@ def lobe(t, width):
     return np.cos(np.pi * width * t) / den
 
 
-def tap_value(kind, f0, width, n):
+def tap_value(kind, f0, width, n, gain=1.0):
     t = n / SPS
     if kind == "rrc":
-        return rrc(t, ROLL_OFF)
+        return gain * rrc(t, ROLL_OFF)
     if kind == "even":
-        return lobe(t, width) * np.cos(2.0 * np.pi * f0 * t)
-    return lobe(t, width) * np.sin(2.0 * np.pi * f0 * t)
+        return gain * lobe(t, width) * np.cos(2.0 * np.pi * f0 * t)
+    return gain * lobe(t, width) * np.sin(2.0 * np.pi * f0 * t)
 
 
 def quantize(value):
@@ -71,8 +72,8 @@ def quantize(value):
 def table():
     """Coefficients per filter for n = -16 .. 0 (tap j = n + 16)."""
     out = {}
-    for code, _name, kind, f0, width in FILTERS:
-        out[code] = [quantize(tap_value(kind, f0, width, j - TAPS_HALF))
+    for code, _name, kind, f0, width, gain in FILTERS:
+        out[code] = [quantize(tap_value(kind, f0, width, j - TAPS_HALF, gain))
                      for j in range(TAPS_HALF + 1)]
     return out
 
@@ -97,7 +98,7 @@ def emit(path):
     lines.append("  always @(*) begin")
     lines.append("    coeff = %d'sd0;" % COEF_W)
     lines.append("    case (filter_sel)")
-    for code, name, _kind, _f0, _w in FILTERS:
+    for code, name, _kind, _f0, _w, _gain in FILTERS:
         lines.append("      // %s" % name)
         lines.append("      3'd%d: begin" % code)
         lines.append("        case (tap)")

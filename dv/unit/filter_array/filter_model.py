@@ -30,7 +30,7 @@ TAPS = 33
 HALF = 16
 SPS = 4
 ROLL_OFF = 0.25
-PAIRS = {"narrow": (0.625, 0.5), "wide": (1.0, 1.5)}
+PAIRS = {"narrow": (0.55, 0.35, 0.59), "wide": (1.0, 1.5, 1.0)}
 COEF_W = 12
 COEF_FRAC = 10
 LINE_W = 10
@@ -62,9 +62,10 @@ def rrc_pulse(t):
             / (math.pi * t * (1.0 - (4.0 * b * t) ** 2)))
 
 
-def band_edge(f0, width, t):
+def band_edge(f0, width, gain, t):
     den = 1.0 - 4.0 * width * width * t * t
     lobe = math.pi / 4.0 if abs(den) < 1e-9 else math.cos(math.pi * width * t) / den
+    lobe *= gain
     return lobe * math.cos(2.0 * math.pi * f0 * t), lobe * math.sin(2.0 * math.pi * f0 * t)
 
 

@@ -57,11 +57,11 @@ FLL_SAMPLES = 256
 FLL_WARMUP = 64
 FLL_SEED = 11
 
-# Filters: kind, f0, W, output gain
+# Filters: kind, f0, W, coefficient gain, output gain
 FILTERS = {
-    "mf": ("rrc", None, None, 8.0),
-    "narrow_a": ("even", 0.625, 0.5, 4.0),
-    "narrow_b": ("odd", 0.625, 0.5, 4.0),
+    "mf": ("rrc", None, None, 1.0, 8.0),
+    "narrow_a": ("even", 0.55, 0.35, 0.59, 4.0),
+    "narrow_b": ("odd", 0.55, 0.35, 0.59, 4.0),
 }
 
 # Carrier offsets of the FLL cases in cycles per symbol, run twice with
@@ -97,8 +97,8 @@ EXACT_FIELDS = ("ch clr reacq track rate sidx gen "
 
 def taps():
     full = {}
-    for name, (kind, f0, width, gain) in FILTERS.items():
-        half = [coeffs.quantize(coeffs.tap_value(kind, f0, width, j - TAPS_HALF))
+    for name, (kind, f0, width, scale, gain) in FILTERS.items():
+        half = [coeffs.quantize(coeffs.tap_value(kind, f0, width, j - TAPS_HALF, scale))
                 for j in range(TAPS_HALF + 1)]
         sign = -1 if kind == "odd" else 1
         full[name] = gain * np.array(half + [sign * v for v in half[-2::-1]], float) / 1024.0
