@@ -18,7 +18,11 @@ each case.
 
 pullin_*.txt hold derotator input beats at 9.6 kbaud for the FLL tests
 behind the carrier estimate: a 32-symbol alternating preamble, then random
-data, at the AGC level with a carrier offset per channel. The first line is
+data, at the AGC level with a carrier offset per channel. In
+pullin_neighbour.txt each channel also has a random-data neighbour at
+9.6 kbaud 10 dB above the burst, 12.5 kHz above or below it in turn, behind
+the channelizer's filter of the demodulation algorithm, section 10.4, and
+the sum is scaled to the AGC level. The first line is
 the channel count, the next lines the offset of each channel in
 frequency-word units and the carrier estimate handed to the unit, in 1/16 of
 a frequency-word LSB, then one beat per line as channel, I and Q.
@@ -40,6 +44,7 @@ import os
 import sys
 
 import numpy as np
+from scipy import signal
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.join(HERE, "..", "..", "..")
@@ -69,11 +74,16 @@ FILTERS = {
 FLL_OFFSETS = [-0.1, -0.05, -0.02, 0.0, 0.02, 0.05, 0.1]
 
 # Pull-in cases: carrier offsets in Hz per channel, noise rms per component
+# at the burst's AGC level, seed, neighbour level over the burst in dB
 PULLIN_CASES = {
-    "pullin_4ch.txt": ([1200.0, -1200.0, 2400.0, -2400.0], 0.0, 21),
-    "pullin_1ch.txt": ([-2400.0], 0.0, 22),
-    "pullin_4ch_10db.txt": ([1200.0, -1200.0, 2400.0, -2400.0], 160.0, 23),
+    "pullin_4ch.txt": ([1200.0, -1200.0, 2400.0, -2400.0], 0.0, 21, None),
+    "pullin_1ch.txt": ([-2400.0], 0.0, 22, None),
+    "pullin_4ch_10db.txt": ([1200.0, -1200.0, 2400.0, -2400.0], 160.0, 23, None),
+    "pullin_neighbour.txt": ([0.0, 0.0, 600.0, -600.0], 160.0, 24, 10.0),
 }
+CHANNEL_SPACING = 12500.0
+CHANNELIZER_BANDS = [0.0, 7500.0, 11000.0, 19200.0]
+CHANNELIZER_TAPS = 95
 PULLIN_SYMBOLS = 240
 PREAMBLE = 32
 AGC_LEVEL = 256.0
@@ -194,12 +204,27 @@ def fll_cases(tap_table, out):
 # Pull-in beats
 # -----------------------------------------------------------------------------
 
-def pullin_beats(path, offsets, noise, seed):
+def neighbour_beats(rng, count, side):
+    """Random-data neighbour at unit power per symbol, behind the channelizer."""
+    n = np.arange(count)
+    t = n / SPS
+    symbols = rng.choice([-1.0, 1.0], count // SPS + 2 * PULSE_SPAN)
+    x = np.zeros(count, complex)
+    for k, symbol in enumerate(symbols):
+        near = np.abs(t - k + PULSE_SPAN) <= PULSE_SPAN
+        x[near] += symbol * rrc(t[near] - k + PULSE_SPAN)
+    x *= np.exp(1j * (2.0 * np.pi * side * CHANNEL_SPACING * n / BEAT_RATE
+                      + rng.uniform(0.0, 2.0 * np.pi)))
+    taps = signal.remez(CHANNELIZER_TAPS, CHANNELIZER_BANDS, [1, 0], fs=BEAT_RATE)
+    return signal.lfilter(taps, 1.0, x)
+
+
+def pullin_beats(path, offsets, noise, seed, neighbour=None):
     """Beats of one channel per offset, interleaved slot by slot."""
     rng = np.random.default_rng(seed)
     n = np.arange(SPS * PULLIN_SYMBOLS)
     waves = []
-    for offset in offsets:
+    for number, offset in enumerate(offsets):
         data = rng.choice([-1.0, 1.0], PULLIN_SYMBOLS)
         data[:PREAMBLE] = [1.0 if k % 2 == 0 else -1.0 for k in range(PREAMBLE)]
         delay = rng.uniform(0.0, 1.0)
@@ -211,6 +236,11 @@ def pullin_beats(path, offsets, noise, seed):
         carrier = 2.0 * np.pi * offset * n / BEAT_RATE + rng.uniform(0.0, 2.0 * np.pi)
         x *= math.sqrt(2.0) * AGC_LEVEL * np.exp(1j * carrier)
         x += noise * (rng.standard_normal(len(n)) + 1j * rng.standard_normal(len(n)))
+        if neighbour is not None:
+            side = 1 if number % 2 == 0 else -1
+            level = math.sqrt(2.0) * AGC_LEVEL * 10.0 ** (neighbour / 20.0)
+            x += level * neighbour_beats(rng, len(n), side)
+            x *= math.sqrt(2.0) * AGC_LEVEL / np.sqrt(np.mean(np.abs(x) ** 2))
         waves.append(np.clip(np.round(x.real), -2047, 2047) + 1j * np.clip(np.round(x.imag), -2047, 2047))
     with open(path, "w") as handle:
         handle.write("%d\n" % len(offsets))
@@ -475,8 +505,8 @@ def main():
     write_hex(os.path.join(args.out, "pulse_rrc.hex"),
               np.round(p * pulse_amplitude() * (1 << PULSE_FRAC)), 24)
     fll_cases(tap_table, args.out)
-    for name, (offsets, noise, seed) in PULLIN_CASES.items():
-        pullin_beats(os.path.join(args.out, name), offsets, noise, seed)
+    for name, (offsets, noise, seed, neighbour) in PULLIN_CASES.items():
+        pullin_beats(os.path.join(args.out, name), offsets, noise, seed, neighbour)
     for name, (seed, channels, samples, share) in EXACT_CASES.items():
         exact_case(os.path.join(args.out, name), seed, channels, samples, share, tap_table)
 
