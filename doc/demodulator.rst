@@ -1849,12 +1849,12 @@ symbols from the first preamble symbol to LOCK.
 ====================  ======  ===============  ===============  ===============
 Configuration         Bursts  9.6 kbaud        4.8 kbaud        2.4 kbaud
 ====================  ======  ===============  ===============  ===============
-As designed           1000    100.0 (32 / 35)  100.0 (31 / 34)  100.0 (31 / 34)
-Previous description  300     56.7 (33 / 58)   36.0 (32 / 59)   46.3 (32 / 76)
-No timing preset      300     100.0 (32 / 36)  100.0 (31 / 34)  100.0 (31 / 35)
-PLL not normalised    300     97.7 (24 / 42)   96.7 (22 / 32)   96.3 (22 / 32)
-Sync found on LOCK    300     100.0 (32 / 35)  100.0 (30 / 33)  100.0 (31 / 34)
-FLL acquisition gain  300     97.3 (32 / 36)   88.0 (31 / 35)   95.7 (31 / 34)
+As designed           1000    100.0 (32 / 35)  100.0 (31 / 34)  100.0 (31 / 35)
+Previous description  300     57.7 (32 / 56)   39.3 (30 / 51)   45.7 (31 / 63)
+No timing preset      300     100.0 (32 / 36)  99.7 (31 / 34)   100.0 (31 / 34)
+PLL not normalised    300     98.0 (24 / 36)   96.7 (21 / 33)   95.3 (22 / 33)
+Sync found on LOCK    300     100.0 (32 / 36)  100.0 (30 / 33)  100.0 (31 / 34)
+FLL acquisition gain  300     97.3 (32 / 36)   88.0 (31 / 35)   96.0 (31 / 34)
 No band limit         300     100.0 (31 / 33)  100.0 (30 / 33)  100.0 (31 / 34)
 Settle 36 and 37      300     100.0 (36 / 39)  100.0 (34 / 37)  100.0 (35 / 38)
 ====================  ======  ===============  ===============  ===============
@@ -1873,13 +1873,13 @@ the estimates more than half a symbol rate off.
 ====  ==============  ====  ====  ====  =========  ======  ======  ==========
 Rate  Landing median  90th  99th  Max   Error rms  99th    Max     Wrong turn
 ====  ==============  ====  ====  ====  =========  ======  ======  ==========
-9.6   9.8             11.8  14.7  16.5  0.0061     0.0172  0.0277  0
-4.8   7.9             9.0   10.8  11.9  0.0081     0.0196  0.0253  0
-2.4   7.9             9.7   11.1  12.7  0.0083     0.0215  0.0316  0
+9.6   10.0            11.9  14.7  16.5  0.0059     0.0171  0.0277  0
+4.8   7.9             9.1   10.8  11.9  0.0080     0.0196  0.0253  0
+2.4   8.0             9.8   11.1  12.7  0.0082     0.0216  0.0316  0
 ====  ==============  ====  ====  ====  =========  ======  ======  ==========
 
 The delay from the beat that carries the centre of the last sync symbol to
-the TIMESTAMP beat is 4.47 symbols on average (4.15 to 4.81) over the
+the TIMESTAMP beat is 4.49 symbols on average (4.17 to 4.81) over the
 delivered bursts of the design.
 
 10.2 Bit error rate
@@ -1894,15 +1894,15 @@ combinations of +-2.4 kHz and +-100 ppm in turn, and points with fewer than
 ====  ====================  ========  ========  ========  ========  ======
 Rate  Offsets               Eb/N0 dB  Theory    Limit     Model     Bits
 ====  ====================  ========  ========  ========  ========  ======
-9.6   0 Hz, 0 ppm           4         1.25e-02  2.29e-02  1.48e-02  57856
-9.6   0 Hz, 0 ppm           6         2.39e-03  5.95e-03  2.71e-03  95744
-9.6   0 Hz, 0 ppm           7         7.73e-04  2.39e-03  1.16e-03  100352
+9.6   0 Hz, 0 ppm           4         1.25e-02  2.29e-02  1.47e-02  56320
+9.6   0 Hz, 0 ppm           6         2.39e-03  5.95e-03  2.82e-03  95744
+9.6   0 Hz, 0 ppm           7         7.73e-04  2.39e-03  1.19e-03  100352
 9.6   0 Hz, 0 ppm           8         1.91e-04  7.73e-04  2.94e-04  101888
-9.6   +-2.4 kHz, +-100 ppm  4         1.25e-02  2.29e-02  1.53e-02  15360
-9.6   +-2.4 kHz, +-100 ppm  6         2.39e-03  5.95e-03  2.88e-03  65536
-9.6   +-2.4 kHz, +-100 ppm  7         7.73e-04  2.39e-03  8.94e-04  90624
-9.6   +-2.4 kHz, +-100 ppm  8         1.91e-04  7.73e-04  2.01e-04  99328
-2.4   +-2.4 kHz, +-100 ppm  7         7.73e-04  2.39e-03  1.13e-03  93696
+9.6   +-2.4 kHz, +-100 ppm  4         1.25e-02  2.29e-02  1.47e-02  14848
+9.6   +-2.4 kHz, +-100 ppm  6         2.39e-03  5.95e-03  2.94e-03  66048
+9.6   +-2.4 kHz, +-100 ppm  7         7.73e-04  2.39e-03  8.06e-04  90624
+9.6   +-2.4 kHz, +-100 ppm  8         1.91e-04  7.73e-04  2.21e-04  99328
+2.4   +-2.4 kHz, +-100 ppm  7         7.73e-04  2.39e-03  1.22e-03  93696
 ====  ====================  ========  ========  ========  ========  ======
 
 All 9 judged points are within the limit.
@@ -1925,7 +1925,7 @@ such bursts are listed below.
 Rate  Noise RSSI dBFS  Open on noise (%)  Bursts opened  Median symbol  Latest symbol
 ====  ===============  =================  =============  =============  =============
 9.6   -33              0.0000             100 of 100     3.0            6.0
-4.8   -33              0.0000             100 of 100     3.2            7.8
+4.8   -33              0.0000             100 of 100     3.1            6.3
 2.4   -33              0.0000             100 of 100     4.2            14.3
 ====  ===============  =================  =============  =============  =============
 
@@ -1939,45 +1939,91 @@ the level of the burst or 10 dB above it, at the rate of the burst or at 9.6
 kbaud. The bursts are those of section 10.1, 100 per case. The share
 delivered and the bursts that brought no estimate are listed below.
 
-=============  ====  =========  ========  ========  =============  ===========
-Configuration  Rate  Neighbour  Its rate  Level dB  Delivered (%)  No estimate
-=============  ====  =========  ========  ========  =============  ===========
-As designed    9.6   data       9.6       +0        100.0          0
-As designed    9.6   data       9.6       +10       40.0           26
-As designed    9.6   preamble   9.6       +0        30.0           37
-As designed    9.6   preamble   9.6       +10       6.0            27
-As designed    4.8   data       4.8       +0        100.0          0
-As designed    4.8   data       4.8       +10       100.0          0
-As designed    4.8   preamble   4.8       +0        100.0          0
-As designed    4.8   preamble   4.8       +10       100.0          0
-As designed    4.8   data       9.6       +10       17.0           23
-As designed    2.4   data       2.4       +0        100.0          0
-As designed    2.4   data       2.4       +10       100.0          0
-As designed    2.4   preamble   2.4       +0        100.0          0
-As designed    2.4   preamble   2.4       +10       100.0          0
-As designed    2.4   data       9.6       +10       100.0          0
-No band limit  9.6   data       9.6       +0        92.0           8
-No band limit  9.6   data       9.6       +10       0.0            92
-No band limit  9.6   preamble   9.6       +0        0.0            95
-No band limit  9.6   preamble   9.6       +10       0.0            100
-FLL held       9.6   data       9.6       +0        100.0          0
-FLL held       9.6   data       9.6       +10       65.0           26
-FLL held       9.6   preamble   9.6       +0        43.0           37
-FLL held       9.6   preamble   9.6       +10       6.0            27
-=============  ====  =========  ========  ========  =============  ===========
+================  ====  =========  ========  ========  =============  ===========
+Configuration     Rate  Neighbour  Its rate  Level dB  Delivered (%)  No estimate
+================  ====  =========  ========  ========  =============  ===========
+As designed       9.6   data       9.6       +0        100.0          0
+As designed       9.6   data       9.6       +10       63.0           23
+As designed       9.6   preamble   9.6       +0        40.0           25
+As designed       9.6   preamble   9.6       +10       6.0            27
+As designed       4.8   data       4.8       +0        100.0          0
+As designed       4.8   data       4.8       +10       100.0          0
+As designed       4.8   preamble   4.8       +0        100.0          0
+As designed       4.8   preamble   4.8       +10       100.0          0
+As designed       4.8   data       9.6       +10       38.0           1
+As designed       2.4   data       2.4       +0        100.0          0
+As designed       2.4   data       2.4       +10       100.0          0
+As designed       2.4   preamble   2.4       +0        100.0          0
+As designed       2.4   preamble   2.4       +10       100.0          0
+As designed       2.4   data       9.6       +10       100.0          0
+No band limit     9.6   data       9.6       +0        99.0           0
+No band limit     9.6   data       9.6       +10       7.0            0
+No band limit     9.6   preamble   9.6       +0        3.0            5
+No band limit     9.6   preamble   9.6       +10       0.0            100
+FLL held          9.6   data       9.6       +0        100.0          0
+FLL held          9.6   data       9.6       +10       66.0           23
+FLL held          9.6   preamble   9.6       +0        44.0           22
+FLL held          9.6   preamble   9.6       +10       6.0            27
+Lobes to 8.4 kHz  9.6   data       9.6       +0        100.0          0
+Lobes to 8.4 kHz  9.6   data       9.6       +10       40.0           23
+Lobes to 8.4 kHz  9.6   preamble   9.6       +0        30.0           24
+Lobes to 8.4 kHz  9.6   preamble   9.6       +10       6.0            27
+================  ====  =========  ========  ========  =============  ===========
 
 With a 9.6 kbaud neighbour 10 dB above a 9.6 kbaud burst, the band limit of
-section 4.4.1 raises the share delivered from 0.0 to 40.0 % with random data
+section 4.4.1 raises the share delivered from 7.0 to 63.0 % with random data
 and from 0.0 to 6.0 % with a preamble. The target of 99 % is not reached
 next to such neighbours in 4 cases, so the neighbour problem is not yet
-solved: 9.6 kbaud with data at 9.6 kbaud +10 dB (40.0 %), 9.6 kbaud with
-preamble at 9.6 kbaud +0 dB (30.0 %), 9.6 kbaud with preamble at 9.6 kbaud
-+10 dB (6.0 %), 4.8 kbaud with data at 9.6 kbaud +10 dB (17.0 %). With the
-FLL held after the estimate, random data 10 dB above gives 65.0 %, so part
-of the loss lies in the FLL, whose upper band-edge lobe (3.6 to 8.4 kHz at
-9.6 kbaud) takes in the leakage. A preamble neighbour at 9.6 kbaud puts a
-tone at 7.7 kHz, which the band limit cannot separate from the outer
-preamble tone of a burst at a 2.4 kHz offset (7.2 kHz).
+solved: 9.6 kbaud with data at 9.6 kbaud +10 dB (63.0 %), 9.6 kbaud with
+preamble at 9.6 kbaud +0 dB (40.0 %), 9.6 kbaud with preamble at 9.6 kbaud
++10 dB (6.0 %), 4.8 kbaud with data at 9.6 kbaud +10 dB (38.0 %). Random
+data 10 dB above gives 66.0 % with the FLL held after the estimate and 40.0
+% with a narrow pair of f0 0.625 and W 0.5, whose upper lobe reaches 8.4 kHz
+at 9.6 kbaud and takes in the leakage. The rest of the loss lies in the
+carrier estimate, which does not land on many of these bursts. A preamble
+neighbour at 9.6 kbaud puts a tone at 7.7 kHz, which the band limit cannot
+separate from the outer preamble tone of a burst at a 2.4 kHz offset (7.2
+kHz).
+
+The header SNR of 9.6 kbaud bursts beside a random-data neighbour at 9.6
+kbaud 10 dB above is listed below, 600 bursts per row with 4-byte payloads
+at 10 dB Eb/N0 without carrier or clock offset, after 16 to 200 symbols of
+noise (``python3 dv/model/run_neighbour_snr.py --bursts 600 --genie --narrow
+0.625,0.5,1`` prints the same rows). The burst, its noise and the neighbour
+are also carried apart through the gain, derotator and filters of the
+channel and interpolated at the strobes and phase of the PLL. Restarted
+counts the delivered frames whose PLL restarted within the burst, with the
+mean and worst SNR error in dB and the count outside +-3 dB, and Others the
+rest. Leakage is the neighbour's power at the symbols and Phase the power of
+the burst's own symbols in Q, both in dB relative to the noise, the median
+over the restarted frames. Matched filter clean takes the matched filter's
+input without the neighbour, and lobes to 8.4 kHz is the narrow pair of f0
+0.625 and W 0.5.
+
+====================  ======  =========  =====  =====  =======  ======  =======  =======  =====
+Configuration         Frames  Restarted  Mean   Worst  Outside  Others  Outside  Leakage  Phase
+====================  ======  =========  =====  =====  =======  ======  =======  =======  =====
+No neighbour          599     599        -0.64  -2.11  0        0       0        none     -7.6
+As designed           457     419        -0.71  -3.59  3        38      38       -27.6    -7.5
+Matched filter clean  458     426        -0.69  -3.45  2        32      32       -27.6    -7.6
+FLL held              459     421        -0.73  -3.54  3        38      38       -27.6    -7.4
+Lobes to 8.4 kHz      458     420        -1.51  -7.41  25       38      38       -27.4    -4.9
+Same, FLL held        458     420        -0.73  -6.79  1        38      38       -27.6    -7.5
+====================  ======  =========  =====  =====  =======  ======  =======  =======  =====
+
+The neighbour's leakage through the matched filter lies 28 dB below the
+noise, and with the matched filter fed without the neighbour 2 of 426
+restarted frames read outside the bound, against 3 of 419. With lobes to 8.4
+kHz the FLL drags the carrier, the phase error rises to -4.9 dB relative to
+the noise, and 25 of 420 restarted frames read outside the bound, against 1
+of 420 with the FLL held. The narrow pair of section 5 leaves a phase error
+of -7.5 dB (-7.6 dB without a neighbour) and 3 of 419 restarted frames
+outside, the worst at -3.59 dB. Of the frames that the PLL did not restart
+within the burst, 38 of 38 read outside the bound. No carrier estimate
+restarted them within the burst, so the averages of the PLL still hold the
+noise and the neighbour ahead of the burst, and the FLL and timing loops
+stayed held while the estimator waited. Their SNR is that of an acquisition
+without a carrier estimate, which the filters cannot mend.
 
 10.5 Search timeouts
 --------------------
@@ -1993,7 +2039,7 @@ SETTLE.
 Configuration           Bursts  Delivered (%)  Lost estimates
 ======================  ======  =============  ==============
 As designed             500     100.0          0
-REACQ on every timeout  500     100.0          15
+REACQ on every timeout  500     100.0          14
 ======================  ======  =============  ==============
 
 10.6 Cycle slips

@@ -18,6 +18,7 @@ from scipy import signal
 import airframe
 import channel
 import demod
+import run_neighbour_snr
 from gen_stimulus import bpsk_ber
 
 RATE_NAMES = {0: "9.6", 1: "4.8", 2: "2.4"}
@@ -50,8 +51,17 @@ BER_CONFIGS = ("As designed",)
 # Neighbour cases: kind, level above the burst and rate (None: the burst's)
 NEIGHBOURS = [("data", 0.0, None), ("data", 10.0, None), ("preamble", 0.0, None),
               ("preamble", 10.0, None), ("data", 10.0, 0)]
+LOBES_8K4 = dict(DESIGN, narrow_taps=tuple(taps * 4.0 for taps in demod.band_edge_taps(0.625, 0.5)))
 NEIGHBOUR_CONFIGS = [("As designed", DESIGN), ("No band limit", dict(DESIGN, band_limit=False)),
-                     ("FLL held", dict(DESIGN, fll_scale=0.0))]
+                     ("FLL held", dict(DESIGN, fll_scale=0.0)), ("Lobes to 8.4 kHz", LOBES_8K4)]
+
+# Header SNR beside a 9.6 kbaud data neighbour 10 dB above: neighbour level
+# (None: no neighbour), options, and the filters fed without the neighbour
+SNR_CASES = [("No neighbour", None, DESIGN, ()), ("As designed", 10.0, DESIGN, ()),
+             ("Matched filter clean", 10.0, DESIGN, ("mf",)),
+             ("FLL held", 10.0, dict(DESIGN, fll_scale=0.0), ()),
+             ("Lobes to 8.4 kHz", 10.0, LOBES_8K4, ()),
+             ("Same, FLL held", 10.0, dict(LOBES_8K4, fll_scale=0.0), ())]
 
 # Search timeouts against a landing estimate: long noise lead-in, squelch
 # open, REACQ on every search timeout as before or only after SETTLE
@@ -286,6 +296,8 @@ def main():
     parser.add_argument("--noise-symbols", type=int, default=25000, help="per noise channel")
     parser.add_argument("--noise-channels", type=int, default=48)
     parser.add_argument("--neighbour-bursts", type=int, default=100, help="per neighbour case")
+    parser.add_argument("--snr-bursts", type=int, default=600,
+                        help="per case of the header SNR beside a neighbour")
     parser.add_argument("--race-bursts", type=int, default=500)
     parser.add_argument("--write-doc", action="store_true", help="rewrite the model results section")
     args = parser.parse_args()
@@ -339,6 +351,13 @@ def main():
                           name, RATE_NAMES[rate], kind, RATE_NAMES[other], above,
                           percent(result), result["count"], np.isinf(result["land"]).sum(),
                           time.time() - start), flush=True)
+
+    report["snr"] = []
+    for name, above, options, genie in SNR_CASES:
+        rows, sent = run_neighbour_snr.measure(POOL, args.snr_bursts, 10.0, above, options, genie,
+                                               900)
+        report["snr"].append((name, sent, run_neighbour_snr.summary(rows, 10.0)))
+        run_neighbour_snr.report("SNR beside a neighbour, " + name, rows, sent, 10.0)
 
     report["race"] = []
     for name, options in RACE_CONFIGS:
@@ -448,6 +467,7 @@ def neighbour_text(rows):
     design = [found[("As designed", 0, kind, 0, 10.0)] for kind in ("data", "preamble")]
     before = [found[("No band limit", 0, kind, 0, 10.0)] for kind in ("data", "preamble")]
     held = found[("FLL held", 0, "data", 0, 10.0)]
+    lobes = found[("Lobes to 8.4 kHz", 0, "data", 0, 10.0)]
     short = [(RATE_NAMES[rate], kind, RATE_NAMES[other], above, value)
              for (name, rate, kind, other, above), value in sorted(found.items())
              if name == "As designed" and value < 100 * ACQ_TARGET]
@@ -460,12 +480,37 @@ def neighbour_text(rows):
         text += ("The target of %.0f %% is not reached next to such neighbours in %d cases, "
                  "so the neighbour problem is not yet solved: %s. " % (
                      100 * ACQ_TARGET, len(short), ", ".join(cases)))
-    text += ("With the FLL held after the estimate, random data 10 dB above gives %.1f %%, "
-             "so part of the loss lies in the FLL, whose upper band-edge lobe (3.6 to 8.4 kHz "
-             "at 9.6 kbaud) takes in the leakage. A preamble neighbour at 9.6 kbaud puts a "
-             "tone at 7.7 kHz, which the band limit cannot separate from the outer preamble "
-             "tone of a burst at a 2.4 kHz offset (7.2 kHz)." % held)
+    text += ("Random data 10 dB above gives %.1f %% with the FLL held after the estimate and "
+             "%.1f %% with a narrow pair of f0 0.625 and W 0.5, whose upper lobe reaches 8.4 "
+             "kHz at 9.6 kbaud and takes in the leakage. The rest of the loss lies in the "
+             "carrier estimate, which does not land on many of these bursts. A preamble "
+             "neighbour at 9.6 kbaud puts a tone at 7.7 kHz, which the band limit cannot "
+             "separate from the outer preamble tone of a burst at a 2.4 kHz offset (7.2 kHz)."
+             % (held, lobes))
     return text
+
+
+def snr_text(rows):
+    found = dict((name, f) for name, _, f in rows)
+    design, clean = found["As designed"], found["Matched filter clean"]
+    lobes, held = found["Lobes to 8.4 kHz"], found["Same, FLL held"]
+    return ("The neighbour's leakage through the matched filter lies %.0f dB below the noise, "
+            "and with the matched filter fed without the neighbour %d of %d restarted frames "
+            "read outside the bound, against %d of %d. With lobes to 8.4 kHz the FLL drags "
+            "the carrier, the phase error rises to %.1f dB relative to the noise, and %d of "
+            "%d restarted frames read outside the bound, against %d of %d with the FLL held. "
+            "The narrow pair of section 5 leaves a phase error of %.1f dB (%.1f dB without a "
+            "neighbour) and %d of %d restarted frames outside, the worst at %+.2f dB. Of the "
+            "frames that the PLL did not restart within the burst, %d of %d read outside the "
+            "bound. No carrier estimate restarted them within the burst, so the averages of "
+            "the PLL still hold the noise and the neighbour ahead of the burst, and the FLL "
+            "and timing loops stayed held while the estimator waited. Their SNR is that of "
+            "an acquisition without a carrier estimate, which the filters cannot mend." % (
+                -design["leakage"], clean["outside"], clean["restarted"], design["outside"],
+                design["restarted"], lobes["quadrature"], lobes["outside"], lobes["restarted"],
+                held["outside"], held["restarted"], design["quadrature"],
+                found["No neighbour"]["quadrature"], design["outside"], design["restarted"],
+                design["worst"], design["others_outside"], design["others"]))
 
 
 def section_text(report):
@@ -497,6 +542,11 @@ def section_text(report):
     neighbour_rows = [[name, RATE_NAMES[rate], kind, RATE_NAMES[other], "%+.0f" % above,
                        "%.1f" % percent(result), "%d" % np.isinf(result["land"]).sum()]
                       for name, rate, kind, other, above, result in report["neighbour"]]
+    snr_rows = [[name, str(f["frames"]), str(f["restarted"]), "%+.2f" % f["mean"],
+                 "%+.2f" % f["worst"], str(f["outside"]), str(f["others"]),
+                 str(f["others_outside"]),
+                 "%+.1f" % f["leakage"] if f["leakage"] > -200 else "none",
+                 "%+.1f" % f["quadrature"]] for name, sent, f in report["snr"]]
     race_rows = [[name, str(result["count"]), "%.1f" % percent(result), str(result["lost"])]
                  for name, result in report["race"]]
     verdict = "meets" if min(design) >= 100 * ACQ_TARGET else "misses"
@@ -583,6 +633,23 @@ def section_text(report):
         table(["Configuration", "Rate", "Neighbour", "Its rate", "Level dB", "Delivered (%)",
                "No estimate"], neighbour_rows),
         wrap(neighbour_text(report["neighbour"])), "",
+        wrap("The header SNR of 9.6 kbaud bursts beside a random-data neighbour at 9.6 "
+             "kbaud 10 dB above is listed below, %d bursts per row with 4-byte payloads at "
+             "10 dB Eb/N0 without carrier or clock offset, after 16 to 200 symbols of noise "
+             "(``python3 dv/model/run_neighbour_snr.py --bursts 600 --genie --narrow "
+             "0.625,0.5,1`` prints the same rows). The burst, "
+             "its noise and the neighbour are also carried apart through the gain, derotator "
+             "and filters of the channel and interpolated at the strobes and phase of the PLL. "
+             "Restarted counts the delivered frames whose PLL restarted within the burst, with "
+             "the mean and worst SNR error in dB and the count outside +-3 dB, and Others the "
+             "rest. Leakage is the neighbour's power at the symbols and Phase the power of the "
+             "burst's own symbols in Q, both in dB relative to the noise, the median over the "
+             "restarted frames. Matched filter clean takes the matched filter's input without "
+             "the neighbour, and lobes to 8.4 kHz is the narrow pair of f0 0.625 and W 0.5."
+             % args.snr_bursts), "",
+        table(["Configuration", "Frames", "Restarted", "Mean", "Worst", "Outside", "Others",
+               "Outside", "Leakage", "Phase"], snr_rows),
+        wrap(snr_text(report["snr"])), "",
         "10.5 Search timeouts",
         "--------------------", "",
         wrap("The bursts of this test follow %d to %d symbols of noise at 9.6 kbaud, so "

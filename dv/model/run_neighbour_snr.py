@@ -169,21 +169,29 @@ def db(x):
     return 10 * np.log10(np.maximum(x, 1e-30))
 
 
-def report(label, rows, sent, ebn0):
+def summary(rows, ebn0):
+    """Figures of the delivered frames, apart by a restart within the burst."""
     rows = np.array(rows)
     inverse = 10 ** (-ebn0 / 10)
     error = rows[:, 0] - ebn0
     inside = rows[:, 6] == 1
     outer = error[~inside]
+    evm = lambda column: db(np.median(rows[inside, column]) / inverse)
+    return dict(frames=len(rows), restarted=int(inside.sum()), mean=error[inside].mean(),
+                worst=error[inside].min(), outside=int(np.sum(np.abs(error[inside]) > BOUND_DB)),
+                others=len(outer), others_outside=int(np.sum(np.abs(outer) > BOUND_DB)),
+                others_crc=int(np.sum(rows[~inside, 7] == 0)), leakage=evm(4), noise=evm(3),
+                in_phase=evm(1), quadrature=evm(2))
+
+
+def report(label, rows, sent, ebn0):
+    f = summary(rows, ebn0)
     print("%-30s %3d of %3d | restarted %3d: mean %+5.2f worst %+5.2f outside %2d | "
           "not restarted %2d: outside %2d, bad CRC %d | EVM of the restarted (dB re N0): "
           "leakage %+5.1f, noise %+4.1f, I %+5.1f, Q %+5.1f" % (
-              label, len(rows), sent, inside.sum(), error[inside].mean(), error[inside].min(),
-              int(np.sum(np.abs(error[inside]) > BOUND_DB)), len(outer),
-              int(np.sum(np.abs(outer) > BOUND_DB)), int(np.sum(rows[~inside, 7] == 0)),
-              db(np.median(rows[inside, 4]) / inverse), db(np.median(rows[inside, 3]) / inverse),
-              db(np.median(rows[inside, 1]) / inverse), db(np.median(rows[inside, 2]) / inverse)),
-          flush=True)
+              label, f["frames"], sent, f["restarted"], f["mean"], f["worst"], f["outside"],
+              f["others"], f["others_outside"], f["others_crc"], f["leakage"], f["noise"],
+              f["in_phase"], f["quadrature"]), flush=True)
 
 
 def measure(pool, bursts, ebn0, above, options, genie, seed):
