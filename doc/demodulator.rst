@@ -1303,16 +1303,18 @@ towards minus infinity.
    that reads high once moves A by its share alone. A lasting step of the
    level by more than about a quarter at 20 dB Es/N0, without a restart,
    makes every later symbol an outlier and holds R and V until the loop
-   restarts.
-   A fall of the level also holds A, and LOCK is then lost, as after the
-   end of a burst. On Gaussian noise the test drops one symbol in about 400
-   (e^-6) and lowers V by 2 %.
+   restarts. A fall of the level also holds A, and LOCK is then lost, as
+   after the end of a burst. On Gaussian noise the test drops one symbol in
+   about 400 (e^-6) and lowers V by 2 %.
 
    The limit of n before sync found gives the averages a time constant of
-   16 symbols until the frame is found. A burst whose preamble brought no
+   16 symbols until the frame is found. When a burst's preamble brings no
    restart, because its carrier estimate landed on the noise ahead of it,
-   then reads as if the loop had restarted within its preamble, instead of
-   holding that noise in A and V to the end of a short frame. With the
+   about 5 % of that noise is left in A and V after the 48 symbols of
+   preamble and sync word, where a count running on would keep most of it
+   to the end of a short frame. At 10 dB Es/N0 and more, noise ahead of the
+   burst at more than about 3 times the power of the burst's own noise can
+   still hold a short frame more than 3 dB low. With the
    rounding, the widths of A and V move the SNR of a frame by 0.012 dB at
    most against exact averages, over 1,660 frames of 0 to 4 bytes
    (``python3 dv/model/run_snr.py --case short --runs 32 --bands 4,20
