@@ -1312,9 +1312,10 @@ towards minus infinity.
    restart, because its carrier estimate landed on the noise ahead of it,
    about 5 % of that noise is left in A and V after the 48 symbols of
    preamble and sync word, where a count running on would keep most of it
-   to the end of a short frame. After 100 symbols of noise alone without a
-   restart, a frame of 64 symbols at 7 dB Es/N0 can still read up to
-   3.75 dB low (5 of 160 frames in the PLL's unit testbench). With the
+   to the end of a short frame. In the PLL's unit testbench, 5 of 160
+   frames of 64 symbols at 7 dB Es/N0 read 3.25 to 3.75 dB low after 100
+   symbols of noise alone without a restart, against 1 of 160 without the
+   noise. With the
    rounding, the widths of A and V move the SNR of a frame by 0.012 dB at
    most against exact averages, over 1,660 frames of 0 to 4 bytes
    (``python3 dv/model/run_snr.py --case short --runs 32 --bands 4,20
