@@ -231,7 +231,8 @@ power average B, an unsigned 27-bit word with 6 fraction bits, as
 
 so that B / 64 is the mean of p with a time constant of 64 samples
 (16 symbols). The lag-one term is used at 4.8 and 2.4 kbaud only. There
-z(n - 1) is the previous sample of the channel, zero after a clear. In the
+z(n - 1) is the previous decimator output of the channel, which the filter
+array reads from its line row (``m_lag1``), zero after a clear. In the
 frequency domain p weights the power at f by 1 + 3 cos(2 pi f / (4 Rs)),
 which is 4 at the carrier and -2 at the edges of the 4-sps band. Behind the
 decimator this weight reads white input noise as its power within 1.25 Rs
@@ -292,8 +293,8 @@ RSSI therefore reads the mean in-band power of the channel (signal and the
 noise within 1.25 Rs) in dBFS at the input, without the fast-attack bias of
 P. The squelch of a channel opens when RSSI is -SQ_LEVEL or higher and
 closes when RSSI is -SQ_LEVEL - 3 or lower. In between it keeps its state. A
-clear zeroes B and the previous sample and closes the squelch. B and A keep
-running in tracking mode.
+clear zeroes B and closes the squelch, and the line reads z(n - 1) as zero
+after it. B and A keep running in tracking mode.
 
 A takes the gain of every sample, including samples that the AGC blanks or
 passes far below its level, because the side band does not mark them. An
@@ -346,13 +347,14 @@ opens within 8 symbols of the preamble at 9.6 and 4.8 kbaud and within 15
 symbols at 2.4 kbaud, where the gain average follows the attack of the AGC
 over more of the preamble, and stays shut on the noise (section 10.3).
 
-The unit reads its row (B, the squelch state, the previous sample and A, 64
-bits, bank burst) at ``s_valid`` and registers z0 at ``s_lag_valid``. Four
-10 x 10-bit multipliers (two without the lag-one term) form the squares and
-the lag-one products in the next two clocks. B' takes two more clocks, the
-leading one of B' and the 4 bits below it one, the sum of the tables one
-and the saturation and squelch decision one, so the row is written back 10
-clocks after ``s_valid``. A' is formed 2 clocks after ``s_valid``. ``m_sq`` and ``m_rssi`` leave 18
+The unit reads its row (B, the squelch state and A, 44 bits, bank burst) at
+``s_valid``, registers z0 at ``s_lag_valid`` and z(n - 1) (``s_lag1``) a
+clock later. Four 10 x 10-bit multipliers (two without the lag-one term)
+form the squares and the lag-one products in two clocks each, the lag-one
+products a clock after the squares. B' takes two more clocks, the leading
+one of B' and the 4 bits below it one, the sum of the tables one and the
+saturation and squelch decision one, so the row is written back 11 clocks
+after ``s_valid``. A' is formed 2 clocks after ``s_valid``. ``m_sq`` and ``m_rssi`` leave 18
 clocks after ``s_valid`` together with the filter outputs of the same tag
 and hold until the next result. The FLL and timing unit writes them into
 the SQ and RSSI fields of the side band it hands on, so the PLL and the
@@ -371,7 +373,7 @@ Parameter           Default   Meaning
                               adds 771 to C
 ``GAIN_SHIFT``      5         Leak and fraction bits of A. RSSI takes
                               floor(A' / 2^(GAIN_SHIFT - 4))
-``LAG``             1         1 builds the lag-one term and its row field
+``LAG``             1         1 builds the lag-one term
 ==================  ========  ==================================================
 
 ===============  ======  ====================================================
@@ -383,6 +385,8 @@ Port             Width   Meaning
                          field used)
 ``s_lag_valid``  1       z0 from the filter array, 2 clocks after ``s_valid``
 ``s_lag0``       20      z0, Q in the upper 10 bits
+``s_lag1``       20      z1 from the filter array, 3 clocks after
+                         ``s_valid``, taken as z(n - 1) below 9.6 kbaud
 ``m_valid``      1       Result of the sample, 18 clocks after ``s_valid``
 ``m_sq``         1       Squelch state after the sample
 ``m_rssi``       8       RSSI of the sample, signed, dBFS
@@ -426,8 +430,7 @@ In-band average B      27          30          Unsigned, 6 (RX) or 10 (DS)
                                                fraction bits
 Gain average A         16          19          Two's complement, 1/16 dB, 5
                                                (RX) or 8 (DS) fraction bits
-Row of the burst bank  64          50          B, squelch, previous sample
-                                               z(n - 1) (RX only), A
+Row of the burst bank  44          50          B, squelch, A
 =====================  ==========  ==========  ================================
 
 4 Derotator, FLL correction and decimator
@@ -576,8 +579,8 @@ The sum before the shift needs 17 bits, and the result saturates to -511 to
 exactly four samples, one symbol, which leaves the power of -j in T
 unchanged. The lagged samples are not kept by the estimator. The filter
 array forms z0, z1, z4 and z16 from the line row it reads for the sample and
-hands them to the estimator and z0 also to the burst detector (section
-4.4.5).
+hands them to the estimator, and z0 and z1 also to the burst detector
+(section 4.4.5).
 
 On the alternating preamble, z0 conj(z4) is a non-negative multiple
 of -exp(j 2 pi f / Rs) and z0 conj(z16) one of exp(j 8 pi f / Rs),
@@ -868,7 +871,8 @@ next. z0 takes the sample and row A of the line, read at ``s_valid``, so it
 leaves with ``m_lag_valid``. z1, z4 and z16 take samples of row B, read a
 clock later, so they follow one clock after ``m_lag_valid``, and the
 estimator writes its row back 15 clocks after ``s_valid``.
-``m_lag0`` also feeds the burst detector. At a
+``m_lag0`` also feeds the burst detector, and so does ``m_lag1``, which
+it takes as z(n - 1) at 4.8 and 2.4 kbaud. At a
 sample whose tag clears the channel they read as zero, as in the filters.
 The estimator no longer reads the side band.
 
@@ -1789,7 +1793,7 @@ Bank        Bits   Fields
 ==========  =====  ============================================================
 agc         61     P (32), low-beat or stretch sum (23) and count (3), hold
                    count (2), stretch flag (1)
-burst       64     B (27), squelch (1), previous sample z(n - 1) (20), A (16)
+burst       44     B (27), squelch (1), A (16)
 freq_est    251    C1, C4, C16 and T (192), P (23), count (5), state (2),
                    SOLVE and SETTLE step or h (5), guard (1), R (23)
 timing      206    Section 6.5
@@ -1805,7 +1809,7 @@ The burst row is that of the default parameters of section 3.4.
 
 The side band is 27 bits wide with SETTLE, and between the AGC and the
 filter array its RSSI field carries the gain code G. The filter array hands
-four band-limited samples to the estimator and one of them to the burst
+four band-limited samples to the estimator and two of them to the burst
 detector (80 bits of wiring, no storage).
 
 10 Model results

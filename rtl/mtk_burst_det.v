@@ -22,6 +22,10 @@ module mtk_burst_det #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                     s_lag_valid,
     input  wire [2*`MTK_LINE_W-1:0] s_lag0,
+    // Taken at 4.8 and 2.4 kbaud only, and never without the lag-one term
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [2*`MTK_LINE_W-1:0] s_lag1,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire                     m_valid,
     output wire                     m_sq,
     output wire [  `MTK_RSSI_W-1:0] m_rssi
@@ -47,10 +51,11 @@ module mtk_burst_det #(
   localparam LATENCY = 18;
   localparam BANK_FLOP_LIMIT = 1024;
 
-  // Cycle after s_valid at which each step is registered, the sample from
-  // the filter array arriving at LAG_STAGE
+  // Cycle after s_valid at which each step is registered, z(n) from the
+  // filter array arriving at LAG_STAGE and z(n - 1) a cycle later
   localparam LAG_STAGE = 2;
-  localparam POWER_STAGE = LAG_STAGE + 3;
+  localparam PREVIOUS_STAGE = LAG_STAGE + 1;
+  localparam POWER_STAGE = PREVIOUS_STAGE + 3;
   localparam AVG_STAGE = POWER_STAGE + 1;
   localparam MSB_STAGE = AVG_STAGE + 1;
   localparam SUM_STAGE = MSB_STAGE + 1;
@@ -78,8 +83,7 @@ module mtk_burst_det #(
   // Row of the burst bank
   localparam ROW_AVG_LSB = 0;
   localparam ROW_SQ = ROW_AVG_LSB + AVG_W;
-  localparam ROW_PREVIOUS_LSB = ROW_SQ + 1;
-  localparam ROW_GAIN_LSB = ROW_PREVIOUS_LSB + ((LAG != 0) ? 2 * X_W : 0);
+  localparam ROW_GAIN_LSB = ROW_SQ + 1;
   localparam ROW_W = ROW_GAIN_LSB + GAIN_AVG_W;
 
   // ==========================================================================
@@ -199,8 +203,9 @@ module mtk_burst_det #(
   );
 
   // ==========================================================================
-  // Lag-one products with the previous sample of the row
+  // Lag-one products with the previous sample of the line
   // ==========================================================================
+  // Below 9.6 kbaud z1 of the filter array is x(n - 1), zero after a clear
   wire [SQUARE_W-1:0] i_cross;
   wire [SQUARE_W-1:0] q_cross;
 
@@ -210,9 +215,9 @@ module mtk_burst_det #(
       reg [X_W-1:0] previous_q_reg;
 
       always @(posedge clk) begin
-        if (stage[1]) begin
-          previous_i_reg <= clear_reg ? {X_W{1'b0}} : rd_data[ROW_PREVIOUS_LSB+:X_W];
-          previous_q_reg <= clear_reg ? {X_W{1'b0}} : rd_data[ROW_PREVIOUS_LSB+X_W+:X_W];
+        if (stage[PREVIOUS_STAGE]) begin
+          previous_i_reg <= s_lag1[0+:X_W];
+          previous_q_reg <= s_lag1[X_W+:X_W];
         end
       end
 
@@ -444,13 +449,7 @@ module mtk_burst_det #(
     end
   end
 
-  generate
-    if (LAG != 0) begin : g_row_lag
-      assign row_next = {gain_avg_next_reg, q_reg, i_reg, sq_next_reg, avg_next_reg};
-    end else begin : g_row
-      assign row_next = {gain_avg_next_reg, sq_next_reg, avg_next_reg};
-    end
-  endgenerate
+  assign row_next = {gain_avg_next_reg, sq_next_reg, avg_next_reg};
 
   // ==========================================================================
   // Outputs, held until the next result

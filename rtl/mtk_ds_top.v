@@ -302,8 +302,8 @@ module mtk_ds_top #(
   wire [`MTK_SIDE_W-1:0]           flt_side;
   wire [`MTK_FILT_W-1:0]           flt_mf_i;
   wire [`MTK_FILT_W-1:0]           flt_mf_q;
-  // Without the band-edge filters these outputs are zero, and only z0 of
-  // the lagged samples is taken, by the burst detector
+  // Without the band-edge filters these outputs are zero, and z4 and z16
+  // go unused
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`MTK_FILT_W-1:0]           flt_narrow_a_i;
   wire [`MTK_FILT_W-1:0]           flt_narrow_a_q;
@@ -313,12 +313,12 @@ module mtk_ds_top #(
   wire [`MTK_FILT_W-1:0]           flt_wide_a_q;
   wire [`MTK_FILT_W-1:0]           flt_wide_b_i;
   wire [`MTK_FILT_W-1:0]           flt_wide_b_q;
-  wire [2*`MTK_LINE_W-1:0]         flt_lag1;
   wire [2*`MTK_LINE_W-1:0]         flt_lag4;
   wire [2*`MTK_LINE_W-1:0]         flt_lag16;
   /* verilator lint_on UNUSEDSIGNAL */
   wire                             flt_lag_valid;
   wire [2*`MTK_LINE_W-1:0]         flt_lag0;
+  wire [2*`MTK_LINE_W-1:0]         flt_lag1;
 
   mtk_filter_array #(
       .NUM_CHANNELS(N),
@@ -387,6 +387,7 @@ module mtk_ds_top #(
       .s_side     (dec_side),
       .s_lag_valid(flt_lag_valid),
       .s_lag0     (flt_lag0),
+      .s_lag1     (flt_lag1),
       .m_valid    (burst_valid),
       .m_sq       (burst_sq),
       .m_rssi     (burst_rssi)

@@ -353,6 +353,7 @@ module mtk_rx_top #(
       .s_side     (dec_side),
       .s_lag_valid(flt_lag_valid),
       .s_lag0     (flt_lag0),
+      .s_lag1     (flt_lag1),
       .m_valid    (burst_valid),
       .m_sq       (burst_sq),
       .m_rssi     (burst_rssi)

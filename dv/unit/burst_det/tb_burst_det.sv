@@ -40,6 +40,7 @@ module tb_burst_det #(
   reg  [`MTK_SIDE_W-1:0] s_side;
   reg                    s_lag_valid;
   reg  [           19:0] s_lag0;
+  reg  [           19:0] s_lag1;
   wire                   m_valid;
   wire                   m_sq;
   wire [`MTK_RSSI_W-1:0] m_rssi;
@@ -58,6 +59,7 @@ module tb_burst_det #(
       .s_side     (s_side),
       .s_lag_valid(s_lag_valid),
       .s_lag0     (s_lag0),
+      .s_lag1     (s_lag1),
       .m_valid    (m_valid),
       .m_sq       (m_sq),
       .m_rssi     (m_rssi)
@@ -325,10 +327,15 @@ module tb_burst_det #(
     return tag;
   endfunction
 
-  // The band-limited sample follows its tag by two cycles, as from the
-  // filter array
+  // The band-limited sample follows its tag by two cycles and the previous
+  // sample of the line by three, as from the filter array. At 9.6 kbaud the
+  // filter array sends z1 there, which the detector must ignore.
   task automatic send(int ch, bit [`MTK_TAG_W-1:0] tag, int code, int i, int q);
     bit [`MTK_SIDE_W-1:0] side;
+    bit [19:0] previous;
+    previous = tag[`MTK_TAG_CLR] ? 20'd0 :
+        {model_previous_q[ch][`MTK_LINE_W-1:0], model_previous_i[ch][`MTK_LINE_W-1:0]};
+    if (narrow_rate(tag[`MTK_TAG_RATE])) previous = $urandom;
     side = {$urandom, $urandom};
     side[`MTK_SIDE_RSSI] = code;
     side[`MTK_SIDE_SQ] = 1'b0;
@@ -348,6 +355,9 @@ module tb_burst_det #(
     @(posedge clk);
     s_lag_valid <= 1'b0;
     s_lag0      <= $urandom;
+    s_lag1      <= previous;
+    @(posedge clk);
+    s_lag1 <= $urandom;
     if ($urandom_range(999) < reset_pmil) begin
       // Reset with results in flight, next sample in the first cycle after
       repeat ($urandom_range(22)) @(posedge clk);
@@ -360,7 +370,7 @@ module tb_burst_det #(
       rst_n <= 1'b1;
       return;
     end
-    repeat (SLOT - 3) @(posedge clk);
+    repeat (SLOT - 4) @(posedge clk);
     if ($urandom_range(9) == 0) repeat ($urandom_range(5)) @(posedge clk);
   endtask
 
@@ -806,6 +816,7 @@ module tb_burst_det #(
     s_side = '0;
     s_lag_valid = 1'b0;
     s_lag0 = '0;
+    s_lag1 = '0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
