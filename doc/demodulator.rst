@@ -211,10 +211,11 @@ RSSI and the squelch are formed from the in-band power of the channel,
 measured at 4 sps on the sample z(n) of section 4.4.1, so that neither the
 noise outside the band of the burst nor the leakage of an adjacent channel
 holds the squelch open. At 9.6 kbaud z(n) is the decimator output through
-the band limit of section 4.4.1, four samples late. At 4.8 and 2.4 kbaud
-z(n) is the decimator output of section 4.3 itself, and the noise that the
-decimator passes outside the occupied band is cancelled by a lag-one term
-instead. The AGC hands on CLIP, SQ = 0, FREQ = 0 and the gain code of each
+the band limit of section 4.4.1, four samples late, and RSSI is read from a
+second average behind a sharper band limit, which stops the leakage of an
+adjacent channel. At 4.8 and 2.4 kbaud z(n) is the decimator output of
+section 4.3 itself, and the noise that the decimator passes outside the
+occupied band is cancelled by a lag-one term instead. The AGC hands on CLIP, SQ = 0, FREQ = 0 and the gain code of each
 beat in the side band, the gain code in the field that carries RSSI further
 down the chain. The code is G = 8 min(E, 23) + j, where j is the 3-bit
 mantissa bin of section 3.3, and the decimator hands on the code of the
@@ -239,6 +240,25 @@ decimator this weight reads white input noise as its power within 1.25 Rs
 with the gain that it has on random data, +5.6 dB at 4.8 kbaud (+5.7 dB for
 noise at 2.4 kbaud), so the reading no longer grows with the noise. A single
 p can be negative, and B' is held at zero from below.
+
+At 9.6 kbaud a second average B2, an unsigned 20-bit word, takes the sample
+b = bi + j bq of a band limit over the decimator output and the line row
+(``m_burst`` of the filter array, 4 clocks after ``s_valid``):
+
+    b(n) = sat_10(floor((sum over i = 0 to 30 of g(i) x(n - i) + 128) / 256)),
+    g = (-3, -7, -2, 22, 60, 89, 86, 45, -6, -33, -22, 8, 25, 14, -9, -19,
+         -8, 9, 14, 4, -8, -10, -1, 6, 6, 0, -4, -3, 0, 2, 1),
+    B2' = B2 + floor((bi(n)^2 + bq(n)^2 + 16) / 32) - floor(B2 / 64),
+
+with the time constant of B, zero after a clear. The taps add up to 256 and
+are a least-squares fit to a delay of five samples up to 0.56 Rs and to zero
+from 0.85 Rs. The gain is within 0.2 dB of one up to 0.55 Rs, +1.2 dB at
+0.625 Rs, -5.2 dB at 0.75 Rs, -13 dB at 0.8 Rs and -36 dB or less from
+0.875 Rs (8.4 kHz), where the band limit of z gives -6.4 dB. The preamble
+and random data therefore pass b with the same gain within 0.15 dB. The
+squelch keeps following B of z, because a band limit as sharp as that of b
+reads the preamble either later or lower against the noise, and the squelch
+would open later.
 
 The gain of the code is averaged as well, because the gain of one beat
 scatters around the mean gain of the samples that B holds. With g = 1541
@@ -266,7 +286,10 @@ where e is the position of the leading one of B', k the 4 bits below it
 floor(G / 8) and j = G mod 8. L = round(5120 log10(M)) for the mantissa M of
 section 3.3 that E mod 2 and j select. The outer round() takes a half up.
 The result is saturated to -128 to 127, and B' = 0 reads -128. C is 19444 at
-9.6 kbaud and 20622 at 4.8 and 2.4 kbaud. The value 19265 =
+9.6 kbaud and 20622 at 4.8 and 2.4 kbaud. This RSSI of B drives the
+squelch at every rate and is the RSSI output at 4.8 and 2.4 kbaud. At 9.6
+kbaud the RSSI output is formed in the same way from B2' in place of B',
+with C = 15443. The value 19265 =
 round(2560 log10(4 x 2 x 2047^2)) takes the 6 fraction bits of B, the CIC
 gain of 1/4 in amplitude (1/16 in power) and the full scale into account.
 Full scale (0 dBFS) is the power of an input at I = Q = 2047.
@@ -280,7 +303,10 @@ random data. The band limit passes white noise with +1.44 dB, 1.18 times
 its gain on the signal, so a noisy channel reads up to 0.3 dB high. At 4.8
 and 2.4 kbaud C is larger by 1357 (5.30 dB), the gain of p on the preamble
 tail and sync word, which lies between +4.6 dB on the preamble tones and
-+5.6 dB on random data. The table L is listed below.
++5.6 dB on random data. The C of B2 is 19265 + 33 - 5 x 771, where 5 x 771
+takes out the division of the power by 32 and 33 takes out +0.13 dB, the
+mean power gain of b on the preamble tail and sync word. The table L is
+listed below.
 
 ========  =====  =====  =====  =====  =====  =====  =====  =====
 E mod 2   j = 0  j = 1  j = 2  j = 3  j = 4  j = 5  j = 6  j = 7
@@ -314,32 +340,37 @@ below in dB, with the frames whose header RSSI lies outside +-2 dB.
 ====  ========  ============  =====  ====  ==============  =======
 Rate  Es/N0     Frames        Mean   SD    Range           Outside
 ====  ========  ============  =====  ====  ==============  =======
-9.6   No noise  1500 of 1500  -0.03  0.09  -0.24 to +0.30  0
-9.6   4         623 of 1500   +0.23  0.53  -1.92 to +1.77  1
-9.6   5         1015 of 1500  +0.16  0.49  -1.59 to +1.78  0
-9.6   7         1435 of 1500  +0.14  0.46  -1.42 to +1.52  0
-9.6   10        1499 of 1500  +0.05  0.35  -1.21 to +1.19  0
+9.6   No noise  1500 of 1500  +0.00  0.10  -0.26 to +0.36  0
+9.6   4         641 of 1500   +0.25  0.53  -1.90 to +1.90  2
+9.6   5         1036 of 1500  +0.19  0.49  -1.53 to +1.80  0
+9.6   7         1440 of 1500  +0.16  0.46  -1.44 to +1.55  1
+9.6   10        1500 of 1500  +0.07  0.36  -1.12 to +1.25  0
 4.8   No noise  1500 of 1500  +0.08  0.04  -0.04 to +0.18  0
-4.8   4         478 of 1500   +0.09  0.60  -1.68 to +2.26  2
-4.8   5         968 of 1500   +0.05  0.56  -1.83 to +1.62  0
-4.8   7         1455 of 1500  +0.01  0.50  -1.70 to +1.49  0
+4.8   4         506 of 1500   +0.09  0.60  -1.68 to +2.26  2
+4.8   5         988 of 1500   +0.06  0.56  -1.83 to +1.62  0
+4.8   7         1461 of 1500  +0.01  0.50  -1.76 to +1.49  0
 4.8   10        1500 of 1500  -0.00  0.36  -1.32 to +1.12  0
 2.4   No noise  1500 of 1500  -0.15  0.06  -0.32 to -0.03  0
-2.4   4         449 of 1500   +0.02  0.58  -2.05 to +1.61  0
-2.4   5         907 of 1500   -0.03  0.54  -1.79 to +1.43  0
-2.4   7         1431 of 1500  -0.07  0.48  -1.56 to +1.50  0
-2.4   10        1498 of 1500  -0.12  0.37  -1.63 to +1.09  0
+2.4   4         470 of 1500   +0.02  0.58  -2.05 to +1.61  0
+2.4   5         929 of 1500   -0.03  0.55  -1.79 to +1.43  0
+2.4   7         1440 of 1500  -0.07  0.48  -1.56 to +1.50  0
+2.4   10        1498 of 1500  -0.11  0.37  -1.63 to +1.09  0
 ====  ========  ============  =====  ====  ==============  =======
 
 Frames counts the delivered frames of those sent. The spread that remains
 at 4 dB Es/N0 is that of the power of the preamble tail and sync word over
 the time constant of B, so about one frame in 500 still reads just outside
-the bound there.
+the bound there. Most of it is the product of the burst and the noise
+within its band, which no band limit removes. A two-pole average whose
+weight before the burst is no larger than that of B lowered the spread by
+0.03 to 0.06 dB only.
 
 With a neighbour 10 dB above the burst at 9.6 kbaud and 10 dB Eb/N0,
-without offsets (``--neighbour``), the error is +1.08 dB on average (sd 0.58 dB, up to +2.70
-dB, 14 of 224 frames outside +-2 dB), from the part of the neighbour that
-the band limit passes between 6.5 and 11 kHz.
+without offsets (``--bursts 400 --esn0 10 --rates 0 --neighbour``), the
+error is +0.24 dB on average (sd 0.43 dB, up to +1.54 dB, none of 298
+frames outside +-2 dB). Read from B, it would be +1.12 dB (up to +2.81 dB,
+22 frames outside), from the part of the neighbour that the band limit of
+z passes between 6.5 and 11 kHz.
 
 On a burst at 10 dB Eb/N0, B rises about 9 dB above the noise at every
 rate. With SQ_LEVEL set 3 dB above the RSSI of the noise alone, the squelch
@@ -347,13 +378,14 @@ opens within 8 symbols of the preamble at 9.6 and 4.8 kbaud and within 15
 symbols at 2.4 kbaud, where the gain average follows the attack of the AGC
 over more of the preamble, and stays shut on the noise (section 10.3).
 
-The unit reads its row (B, the squelch state and A, 44 bits, bank burst) at
-``s_valid``, registers z0 at ``s_lag_valid`` and z(n - 1) (``s_lag1``) a
-clock later. Four 10 x 10-bit multipliers (two without the lag-one term)
-form the squares and the lag-one products in two clocks each, the lag-one
-products a clock after the squares. B' takes two more clocks, the leading
-one of B' and the 4 bits below it one, the sum of the tables one and the
-saturation and squelch decision one, so the row is written back 11 clocks
+The unit reads its row (B, the squelch state, A and B2, 64 bits, bank
+burst) at ``s_valid``, registers z0 at ``s_lag_valid``, z(n - 1)
+(``s_lag1``) a clock later and b at ``s_burst_valid``, 4 clocks after
+``s_valid``. Six 10 x 10-bit multipliers (two without the lag-one term and
+two without B2) form the squares and the lag-one products in two clocks
+each. B' and B2' are formed 8 clocks after ``s_valid``, the leading ones
+and the 4 bits below them a clock later, the sums of the tables one and the
+saturation and squelch decision one, so the row is written back 12 clocks
 after ``s_valid``. A' is formed 2 clocks after ``s_valid``. ``m_sq`` and ``m_rssi`` leave 18
 clocks after ``s_valid`` together with the filter outputs of the same tag
 and hold until the next result. The FLL and timing unit writes them into
@@ -361,36 +393,40 @@ the SQ and RSSI fields of the side band it hands on, so the PLL and the
 frame synchronizer see them as before. Upstream of the filter array the SQ
 field is zero. The parameters and ports of the unit are listed below.
 Mintaka-DS builds the unit with the parameters of its algorithm document,
-section 1.2. B then holds 10 fraction bits and A 8, the gain term of RSSI is
-floor(A' / 16), and C is 19526 + 4 x 771 = 22610.
+section 1.2 and without B2. B then holds 10 fraction bits and A 8, the gain
+term of RSSI is floor(A' / 16), and C is 19526 + 4 x 771 = 22610.
 
 ==================  ========  ==================================================
 Parameter           Default   Meaning
 ==================  ========  ==================================================
 ``OFFSET_9K6``      19444     C at 9.6 kbaud, for 6 fraction bits of B
+``OFFSET_BAND``     19298     C of B2 before the 5 x 771 of its division by 32
 ``LEAK_SHIFT``      6         Leak of B (time constant 2^LEAK_SHIFT samples)
                               and its fraction bits. Each fraction bit past 6
                               adds 771 to C
 ``GAIN_SHIFT``      5         Leak and fraction bits of A. RSSI takes
                               floor(A' / 2^(GAIN_SHIFT - 4))
 ``LAG``             1         1 builds the lag-one term
+``BAND``            1         1 builds B2, from which RSSI is read at 9.6 kbaud
 ==================  ========  ==================================================
 
-===============  ======  ====================================================
-Port             Width   Meaning
-===============  ======  ====================================================
-``s_valid``      1       Sample strobe, once per 4-sps sample
-``s_tag``        86      Slot tag (CH, RATE, CLR and SQ_LEVEL used)
-``s_side``       27      Side band of the decimator (the code G in the RSSI
-                         field used)
-``s_lag_valid``  1       z0 from the filter array, 2 clocks after ``s_valid``
-``s_lag0``       20      z0, Q in the upper 10 bits
-``s_lag1``       20      z1 from the filter array, 3 clocks after
-                         ``s_valid``, taken as z(n - 1) below 9.6 kbaud
-``m_valid``      1       Result of the sample, 18 clocks after ``s_valid``
-``m_sq``         1       Squelch state after the sample
-``m_rssi``       8       RSSI of the sample, signed, dBFS
-===============  ======  ====================================================
+=================  ======  ====================================================
+Port               Width   Meaning
+=================  ======  ====================================================
+``s_valid``        1       Sample strobe, once per 4-sps sample
+``s_tag``          86      Slot tag (CH, RATE, CLR and SQ_LEVEL used)
+``s_side``         27      Side band of the decimator (the code G in the RSSI
+                           field used)
+``s_lag_valid``    1       z0 from the filter array, 2 clocks after ``s_valid``
+``s_lag0``         20      z0, Q in the upper 10 bits
+``s_lag1``         20      z1 from the filter array, 3 clocks after
+                           ``s_valid``, taken as z(n - 1) below 9.6 kbaud
+``s_burst_valid``  1       b from the filter array, 4 clocks after ``s_valid``
+``s_burst``        20      b, Q in the upper 10 bits
+``m_valid``        1       Result of the sample, 18 clocks after ``s_valid``
+``m_sq``           1       Squelch state after the sample
+``m_rssi``         8       RSSI of the sample, signed, dBFS
+=================  ======  ====================================================
 
 3.5 Word lengths
 ----------------
@@ -418,7 +454,8 @@ Row of the agc bank        61     P (32), low-beat or stretch sum (23),
 
 The word lengths of the burst detector follow from its parameters. B holds
 21 + ``LEAK_SHIFT`` bits with the lag-one term and 20 + ``LEAK_SHIFT``
-without it, enough for p at full scale over 2^LEAK_SHIFT samples. A holds
+without it, enough for p at full scale over 2^LEAK_SHIFT samples. B2 holds
+14 + ``LEAK_SHIFT`` bits, for p / 32 at full scale. A holds
 11 + ``GAIN_SHIFT`` bits, because g16 lies between -815 (P below 1) and
 +335 (E = 23, j = 7). They are listed below for both builds.
 
@@ -430,7 +467,8 @@ In-band average B      27          30          Unsigned, 6 (RX) or 10 (DS)
                                                fraction bits
 Gain average A         16          19          Two's complement, 1/16 dB, 5
                                                (RX) or 8 (DS) fraction bits
-Row of the burst bank  44          50          B, squelch, A
+Band average B2        20          None        Unsigned, 6 fraction bits
+Row of the burst bank  64          50          B, squelch, A, B2 (RX only)
 =====================  ==========  ==========  ================================
 
 4 Derotator, FLL correction and decimator
@@ -580,7 +618,7 @@ exactly four samples, one symbol, which leaves the power of -j in T
 unchanged. The lagged samples are not kept by the estimator. The filter
 array forms z0, z1, z4 and z16 from the line row it reads for the sample and
 hands them to the estimator, and z0 and z1 also to the burst detector
-(section 4.4.5).
+(section 4.4.5), which also takes the sample b of section 3.4.
 
 On the alternating preamble, z0 conj(z4) is a non-negative multiple
 of -exp(j 2 pi f / Rs) and z0 conj(z16) one of exp(j 8 pi f / Rs),
@@ -872,7 +910,12 @@ leaves with ``m_lag_valid``. z1, z4 and z16 take samples of row B, read a
 clock later, so they follow one clock after ``m_lag_valid``, and the
 estimator writes its row back 15 clocks after ``s_valid``.
 ``m_lag0`` also feeds the burst detector, and so does ``m_lag1``, which
-it takes as z(n - 1) at 4.8 and 2.4 kbaud. At a
+it takes as z(n - 1) at 4.8 and 2.4 kbaud. The filter array also forms b of
+section 3.4 for the burst detector alone (``m_burst`` with
+``m_burst_valid``, 4 clocks after ``s_valid``, at every rate). Its taps are
+summed in three groups in the clock in which row B is read, from the held
+samples of row A and from row B, and the groups are added, rounded and
+saturated in the next. At a
 sample whose tag clears the channel they read as zero, as in the filters.
 The estimator no longer reads the side band.
 
@@ -1793,7 +1836,7 @@ Bank        Bits   Fields
 ==========  =====  ============================================================
 agc         61     P (32), low-beat or stretch sum (23) and count (3), hold
                    count (2), stretch flag (1)
-burst       44     B (27), squelch (1), A (16)
+burst       64     B (27), squelch (1), A (16), B2 (20)
 freq_est    251    C1, C4, C16 and T (192), P (23), count (5), state (2),
                    SOLVE and SETTLE step or h (5), guard (1), R (23)
 timing      206    Section 6.5
@@ -1809,8 +1852,8 @@ The burst row is that of the default parameters of section 3.4.
 
 The side band is 27 bits wide with SETTLE, and between the AGC and the
 filter array its RSSI field carries the gain code G. The filter array hands
-four band-limited samples to the estimator and two of them to the burst
-detector (80 bits of wiring, no storage).
+four band-limited samples to the estimator and two of them and b of
+section 3.4 to the burst detector (100 bits of wiring, no storage).
 
 10 Model results
 ================

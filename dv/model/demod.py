@@ -61,6 +61,17 @@ BAND_TAPS = np.array([-3, -4, 4, 20, 30, 20, 4, -4, -3]) / 64.0
 # the in-band power holds at sync found, in 1/256 dB, taken out of RSSI
 BAND_GAIN_LOG = 179
 
+# Band limit of the RSSI at D = 1: x(n) and the line samples up to x(n - 30),
+# index 0 the newest, sum 256. The taps are a least-squares fit to a delay of
+# five samples up to 0.56 Rs and to zero from 0.85 Rs, so the preamble tones
+# and random data pass with the same gain while a neighbour 12.5 kHz away is
+# stopped by 36 dB or more.
+BURST_TAPS = np.array([-3, -7, -2, 22, 60, 89, 86, 45, -6, -33, -22, 8, 25, 14, -9, -19, -8,
+                       9, 14, 4, -8, -10, -1, 6, 6, 0, -4, -3, 0, 2, 1, 0, 0]) / 256.0
+
+# Power gain of BURST_TAPS taken out of RSSI, in 1/256 dB
+BURST_GAIN_LOG = 33
+
 # In-band power at D = 2 and 4: abs(z)^2 plus LAG_WEIGHT times the lag-one
 # product Re z(n) conj z(n - 1), which cancels the noise that the decimator
 # passes outside the occupied band. LAG_GAIN_LOG is its gain on the preamble
@@ -100,6 +111,9 @@ NORMALISED = dict(
 # leak (default GAIN_LEAK), band_gain_log the offset of the band limit in
 # 1/256 dB (default BAND_GAIN_LOG), gain_restart the average restarting on
 # every sample whose in-band power is zero (default True), not only at a clear
+# burst_band: RSSI at D = 1 from a second in-band average behind BURST_TAPS,
+# the squelch staying on the first (default True), burst_gain_log its offset
+# in 1/256 dB (default BURST_GAIN_LOG)
 # event_delay: beats from a REACQ's symbol to the sample that carries it
 # timeout_reacq: a search timeout raises REACQ "always", or only after
 # "settle" (a search that saw SETTLE)
@@ -230,6 +244,7 @@ class Demodulator:
         self.track = zeros(bool)
         self.gain = zeros()
         self.inband_power = zeros()
+        self.burst_power = zeros()
         self.inband_previous = zeros(complex)
         self.inband_gain = np.full(count, np.nan)
 
@@ -406,7 +421,8 @@ class Demodulator:
             power += LAG_WEIGHT * np.real(x * np.conj(self.inband_previous))
         empty = self.inband_power <= 0
         self.inband_previous = x.copy()
-        self.inband_power += (power - self.inband_power) * self.s["squelch_leak"]
+        leak = self.s["squelch_leak"]
+        self.inband_power += (power - self.inband_power) * leak
         self.inband_power = np.maximum(self.inband_power, 0.0)
         gain_log = 20 * np.log10(np.maximum(self.gain, 1e-30))
         if self.o.get("gain_average", True):
@@ -416,15 +432,27 @@ class Demodulator:
             self.inband_gain = np.where(restart, gain_log, self.inband_gain)
             self.inband_gain += (gain_log - self.inband_gain) * self.o.get("gain_leak", GAIN_LEAK)
             gain_log = self.inband_gain
-        referred = self.inband_power * 16.0 / 10.0 ** (gain_log / 10.0)
+        scale = 16.0 / 10.0 ** (gain_log / 10.0)
+        referred = self.inband_power * scale
         if self.decimation == 1 and self.o["band_limit"]:
             referred /= 10.0 ** (self.o.get("band_gain_log", BAND_GAIN_LOG) / 2560.0)
         if lag:
             referred /= 10.0 ** (LAG_GAIN_LOG / 2560.0)
-        self.rssi_exact = np.where(self.inband_power > 0, 10 * np.log10(
+        squelch_exact = np.where(self.inband_power > 0, 10 * np.log10(
             np.maximum(referred, 1e-30) / (2 * FULL_SCALE ** 2)), -128.0)
-        rssi = np.round(self.rssi_exact)
-        self.rssi = rssi
+        self.rssi_exact = squelch_exact
+
+        # RSSI at 9.6 kbaud from the power behind the sharper band limit
+        if self.decimation == 1 and self.o.get("burst_band", True):
+            z = self.line @ BURST_TAPS
+            z = np.clip(z.real, -511, 511) + 1j * np.clip(z.imag, -511, 511)
+            self.burst_power += (np.abs(z) ** 2 - self.burst_power) * leak
+            referred = self.burst_power * scale / 10.0 ** (
+                self.o.get("burst_gain_log", BURST_GAIN_LOG) / 2560.0)
+            self.rssi_exact = np.where(self.burst_power > 0, 10 * np.log10(
+                np.maximum(referred, 1e-30) / (2 * FULL_SCALE ** 2)), -128.0)
+        self.rssi = np.round(self.rssi_exact)
+        rssi = np.round(squelch_exact)
         self.squelch = np.where(self.squelch, rssi > -p["sq_level"] - 3, rssi >= -p["sq_level"])
 
     def estimate_window(self, x):
