@@ -53,8 +53,10 @@ filter array on the decimator output, with the same latency of 18 clocks.
 The estimator takes its band-limited samples from the filter array's line
 row (``s_lag0`` with ``s_lag_valid`` two clocks after ``s_valid``, and
 ``s_lag1``, ``s_lag4`` and ``s_lag16`` a clock later) and keeps no sample
-history of its own. The burst detector takes ``s_lag0``, and ``s_lag1`` as
-its previous sample at 4.8 and 2.4 kbaud. Both hand their results
+history of its own. The burst detector takes ``s_lag0``, ``s_lag1`` as its
+previous sample at 4.8 and 2.4 kbaud, and ``s_burst``, the sample of the
+band limit of its RSSI at 9.6 kbaud, which the filter array forms from the
+same line row 4 clocks after ``s_valid``. Both hand their results
 to the FLL and timing unit with the filter outputs of the same tag. The FLL
 and timing unit writes the burst detector's RSSI and SQ into the side band
 that it hands on.
@@ -158,9 +160,9 @@ Arrays over 4,096 bits map to the SRAM macros of IHP SG13G2 through
 ``mtk_sram_1p`` and ``mtk_sram_2p``. Smaller arrays are flip-flops. A bank
 can lower this limit through the ``FLOP_LIMIT`` parameter of
 ``mtk_ctx_bank`` and ``mtk_sram_1p``. The burst bank sets it to 1,024 bits,
-because its 44-bit row would otherwise be 2,816 flip-flops at 64 channels
-with a read multiplexer as wide as the channel count. It is then placed in
-one macro from 32 channels up, a 256 x 48 macro at 128 channels. Every other bank
+because its 64-bit row would otherwise be up to 4,096 flip-flops with a read
+multiplexer as wide as the channel count. It is then placed in one macro
+from 17 channels up, a 256 x 64 macro at 128 channels. Every other bank
 keeps the default. The banks are listed below.
 
 ==========  ============================  ================================
@@ -174,7 +176,8 @@ agc         ``mtk_agc``                   Power estimate, low-beat or
                                           stretch count and sum, blanking
                                           hold, stretch flag
 burst       ``mtk_burst_det``             In-band power average, squelch,
-                                          gain average
+                                          gain average, in-band power
+                                          average of the RSSI
 nco         ``mtk_derotator``             Carrier phase, frequency word,
                                           FLL hold count
 decim       ``mtk_decimator``             CIC integrators and combs, clip
@@ -211,11 +214,11 @@ decim                       129           SRAM macros
 line                        640           Five 256 x 64 macros (two rows)
 timing                      206           SRAM macros
 fll history                 74            Two-port SRAM macros
-burst                       44            One 256 x 48 macro
+burst                       64            One 256 x 64 macro
 freq_est                    251           SRAM macros
 pll                         232           SRAM macros
 sync                        96            SRAM macros
-Total of the context        1,828
+Total of the context        1,848
 registers (``mtk_regs``)    111           Four 256 x 32 two-port macros
 ==========================  ============  ==================================
 

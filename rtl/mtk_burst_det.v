@@ -7,9 +7,11 @@ module mtk_burst_det #(
     parameter NUM_CHANNELS = 128,
     parameter TAG_W        = `MTK_TAG_W,
     parameter OFFSET_9K6   = 19444,
+    parameter OFFSET_BAND  = 19298,
     parameter LEAK_SHIFT   = 6,
     parameter GAIN_SHIFT   = 5,
-    parameter LAG          = 1
+    parameter LAG          = 1,
+    parameter BAND         = 1
 ) (
     input  wire                     clk,
     input  wire                     rst_n,
@@ -25,6 +27,9 @@ module mtk_burst_det #(
     // Taken at 4.8 and 2.4 kbaud only, and never without the lag-one term
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [2*`MTK_LINE_W-1:0] s_lag1,
+    // The band limit of the RSSI is taken only with BAND set
+    input  wire                     s_burst_valid,
+    input  wire [2*`MTK_LINE_W-1:0] s_burst,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire                     m_valid,
     output wire                     m_sq,
@@ -52,10 +57,12 @@ module mtk_burst_det #(
   localparam BANK_FLOP_LIMIT = 1024;
 
   // Cycle after s_valid at which each step is registered, z(n) from the
-  // filter array arriving at LAG_STAGE and z(n - 1) a cycle later
+  // filter array arriving at LAG_STAGE, z(n - 1) a cycle later and the
+  // sample of the RSSI band limit at BAND_STAGE
   localparam LAG_STAGE = 2;
   localparam PREVIOUS_STAGE = LAG_STAGE + 1;
-  localparam POWER_STAGE = PREVIOUS_STAGE + 3;
+  localparam BAND_STAGE = PREVIOUS_STAGE + 1;
+  localparam POWER_STAGE = BAND_STAGE + 3;
   localparam AVG_STAGE = POWER_STAGE + 1;
   localparam MSB_STAGE = AVG_STAGE + 1;
   localparam SUM_STAGE = MSB_STAGE + 1;
@@ -75,6 +82,14 @@ module mtk_burst_det #(
   localparam signed [SUM_W-1:0] FRACTION_LOG = FRACTION_COUNT * LOG2_STEP;
   localparam signed [SUM_W-1:0] FULL_SCALE_LOG_LAG = FULL_SCALE_LOG + LAG_GAIN_LOG + FRACTION_LOG;
   localparam signed [SUM_W-1:0] FULL_SCALE_LOG_9K6 = OFFSET_9K6_LOG + FRACTION_LOG;
+
+  // The band average takes p / 32, 5 bits of the log less
+  localparam BAND_SHIFT = 5;
+  localparam BAND_AVG_W = 14 + LEAK_SHIFT;
+  localparam integer OFFSET_BAND_INT = OFFSET_BAND;
+  localparam signed [SUM_W-1:0] BAND_SHIFT_COUNT = BAND_SHIFT;
+  localparam signed [SUM_W-1:0] OFFSET_BAND_LOG = OFFSET_BAND_INT[SUM_W-1:0] + FRACTION_LOG -
+      BAND_SHIFT_COUNT * LOG2_STEP;
   localparam signed [SUM_W-1:0] HALF = 18'sd128;
   localparam signed [SUM_W-1:0] RSSI_MAX = 18'sd127;
   localparam signed [SUM_W-1:0] RSSI_MIN = -18'sd128;
@@ -84,7 +99,49 @@ module mtk_burst_det #(
   localparam ROW_AVG_LSB = 0;
   localparam ROW_SQ = ROW_AVG_LSB + AVG_W;
   localparam ROW_GAIN_LSB = ROW_SQ + 1;
-  localparam ROW_W = ROW_GAIN_LSB + GAIN_AVG_W;
+  localparam ROW_BAND_LSB = ROW_GAIN_LSB + GAIN_AVG_W;
+  localparam ROW_W = ROW_BAND_LSB + ((BAND != 0) ? BAND_AVG_W : 0);
+
+  // ==========================================================================
+  // Leading one and mantissa log of an average
+  // ==========================================================================
+  function [MSB_W-1:0] leading_one;
+    input [AVG_W-1:0] value;
+    integer bit_index;
+    begin
+      leading_one = {MSB_W{1'b0}};
+      for (bit_index = 0; bit_index < AVG_W; bit_index = bit_index + 1) begin
+        if (value[bit_index]) begin
+          leading_one = bit_index[MSB_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // round(2560 log10(1 + (k + 0.5) / 16)) at the centre of each mantissa bin
+  function [SUM_W-1:0] mantissa_log;
+    input [MANT_W-1:0] mantissa;
+    begin
+      case (mantissa)
+        4'd0:    mantissa_log = 18'd34;
+        4'd1:    mantissa_log = 18'd100;
+        4'd2:    mantissa_log = 18'd161;
+        4'd3:    mantissa_log = 18'd220;
+        4'd4:    mantissa_log = 18'd276;
+        4'd5:    mantissa_log = 18'd328;
+        4'd6:    mantissa_log = 18'd379;
+        4'd7:    mantissa_log = 18'd427;
+        4'd8:    mantissa_log = 18'd474;
+        4'd9:    mantissa_log = 18'd518;
+        4'd10:   mantissa_log = 18'd561;
+        4'd11:   mantissa_log = 18'd602;
+        4'd12:   mantissa_log = 18'd642;
+        4'd13:   mantissa_log = 18'd680;
+        4'd14:   mantissa_log = 18'd717;
+        default: mantissa_log = 18'd753;
+      endcase
+    end
+  endfunction
 
   // ==========================================================================
   // Slot pipeline, one-hot by cycle after s_valid
@@ -137,7 +194,7 @@ module mtk_burst_det #(
 
   // The row is narrow, so the bank would fall under the wrapper's default
   // limit and become flip-flops with a wide read multiplexer. A lower limit
-  // places it in a macro from 40 channels up.
+  // places it in a macro from 17 channels up (21 for Mintaka-DS).
   mtk_ctx_bank #(
       .DEPTH     (NUM_CHANNELS),
       .WIDTH     (ROW_W),
@@ -363,17 +420,7 @@ module mtk_burst_det #(
   // ==========================================================================
   // Leading one of the new average
   // ==========================================================================
-  reg     [MSB_W-1:0] msb;
-  integer             bit_index;
-
-  always @(*) begin
-    msb = {MSB_W{1'b0}};
-    for (bit_index = 0; bit_index < AVG_W; bit_index = bit_index + 1) begin
-      if (avg_next_reg[bit_index]) begin
-        msb = bit_index[MSB_W-1:0];
-      end
-    end
-  end
+  wire [MSB_W-1:0] msb = leading_one(avg_next_reg);
 
   // Only the four bits below the leading one are used
   /* verilator lint_off UNUSEDSIGNAL */
@@ -395,32 +442,9 @@ module mtk_burst_det #(
   // ==========================================================================
   // RSSI in 1/256 dB
   // ==========================================================================
-  // round(2560 log10(1 + (k + 0.5) / 16)) at the centre of each mantissa bin
-  reg [SUM_W-1:0] mant_log;
-
-  always @(*) begin
-    case (mant_reg)
-      4'd0:    mant_log = 18'd34;
-      4'd1:    mant_log = 18'd100;
-      4'd2:    mant_log = 18'd161;
-      4'd3:    mant_log = 18'd220;
-      4'd4:    mant_log = 18'd276;
-      4'd5:    mant_log = 18'd328;
-      4'd6:    mant_log = 18'd379;
-      4'd7:    mant_log = 18'd427;
-      4'd8:    mant_log = 18'd474;
-      4'd9:    mant_log = 18'd518;
-      4'd10:   mant_log = 18'd561;
-      4'd11:   mant_log = 18'd602;
-      4'd12:   mant_log = 18'd642;
-      4'd13:   mant_log = 18'd680;
-      4'd14:   mant_log = 18'd717;
-      default: mant_log = 18'd753;
-    endcase
-  end
-
+  wire [SUM_W-1:0] mant_log = mantissa_log(mant_reg);
   wire signed [SUM_W-1:0] msb_log = $signed({{(SUM_W - MSB_W) {1'b0}}, msb_reg}) * LOG2_STEP;
-  reg signed  [SUM_W-1:0] rssi_sum_reg;
+  reg signed [SUM_W-1:0] rssi_sum_reg;
 
   always @(posedge clk) begin
     if (stage[SUM_STAGE]) begin
@@ -439,7 +463,11 @@ module mtk_burst_det #(
   wire signed [SUM_W-1:0] close_level = open_level - SQ_HYSTERESIS;
   wire sq_next = sq_reg ? (rssi_wide > close_level) : (rssi_wide >= open_level);
 
+  // The RSSI that the squelch follows is kept for the checker alone, because
+  // the RSSI output at 9.6 kbaud is that of the band limit
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [RSSI_W-1:0] rssi_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg sq_next_reg;
 
   always @(posedge clk) begin
@@ -449,17 +477,145 @@ module mtk_burst_det #(
     end
   end
 
-  assign row_next = {gain_avg_next_reg, sq_next_reg, avg_next_reg};
+  // ==========================================================================
+  // RSSI at 9.6 kbaud from the power behind the band limit
+  // ==========================================================================
+  // The squelch keeps following B, whose band limit is four samples shorter
+  // in delay on the preamble. A second average B2 of the same time constant
+  // takes p / 32 of the sharper band limit, and RSSI at 9.6 kbaud is read
+  // from it through the same gain average.
+  wire [RSSI_W-1:0] rssi_select;
+
+  generate
+    if (BAND != 0) begin : g_band
+      reg [X_W-1:0] band_i_reg;
+      reg [X_W-1:0] band_q_reg;
+
+      always @(posedge clk) begin
+        if (s_burst_valid) begin
+          band_i_reg <= s_burst[0+:X_W];
+          band_q_reg <= s_burst[X_W+:X_W];
+        end
+      end
+
+      wire [SQUARE_W-1:0] band_i_square;
+      wire [SQUARE_W-1:0] band_q_square;
+
+      mtk_mult #(
+          .A_W(X_W),
+          .B_W(X_W)
+      ) u_mult_band_i (
+          .clk(clk),
+          .a  (band_i_reg),
+          .b  (band_i_reg),
+          .p  (band_i_square)
+      );
+
+      mtk_mult #(
+          .A_W(X_W),
+          .B_W(X_W)
+      ) u_mult_band_q (
+          .clk(clk),
+          .a  (band_q_reg),
+          .b  (band_q_reg),
+          .p  (band_q_square)
+      );
+
+      // Power p / 32, rounded, the fraction bits dropped
+      localparam BAND_POWER_W = SQUARE_W + 1 - BAND_SHIFT;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [SQUARE_W:0] band_square_sum = {1'b0, band_i_square} + {1'b0, band_q_square} +
+          {{(SQUARE_W + 1 - BAND_SHIFT) {1'b0}}, 1'b1, {(BAND_SHIFT - 1) {1'b0}}};
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      reg [BAND_AVG_W-1:0] band_avg_reg;
+      reg [BAND_POWER_W-1:0] band_power_reg;
+      reg [BAND_AVG_W-1:0] band_leaked_reg;
+      reg [BAND_AVG_W-1:0] band_avg_next_reg;
+
+      always @(posedge clk) begin
+        if (stage[1]) begin
+          band_avg_reg <= clear_reg ? {BAND_AVG_W{1'b0}} : rd_data[ROW_BAND_LSB+:BAND_AVG_W];
+        end
+        if (stage[POWER_STAGE]) begin
+          band_power_reg  <= band_square_sum[SQUARE_W:BAND_SHIFT];
+          band_leaked_reg <= band_avg_reg - (band_avg_reg >> LEAK_SHIFT);
+        end
+        if (stage[AVG_STAGE]) begin
+          band_avg_next_reg <= band_leaked_reg +
+              {{(BAND_AVG_W - BAND_POWER_W) {1'b0}}, band_power_reg};
+        end
+      end
+
+      // Gain term with the offset of the band limit
+      reg signed [SUM_W-1:0] band_gain_term_reg;
+
+      always @(posedge clk) begin
+        if (stage[3]) begin
+          band_gain_term_reg <= gain_avg_whole[SUM_W-1:0] - OFFSET_BAND_LOG + HALF;
+        end
+      end
+
+      // Leading one, mantissa and sum of the logs
+      wire [AVG_W-1:0] band_avg_wide = {{(AVG_W - BAND_AVG_W) {1'b0}}, band_avg_next_reg};
+      wire [MSB_W-1:0] band_msb = leading_one(band_avg_wide);
+      // Only the four bits below the leading one are used
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [AVG_W+MANT_W-1:0] band_norm = {band_avg_wide, {MANT_W{1'b0}}} << (AVG_TOP - band_msb);
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      reg [MSB_W-1:0] band_msb_reg;
+      reg [MANT_W-1:0] band_mant_reg;
+      reg band_zero_reg;
+
+      always @(posedge clk) begin
+        if (stage[MSB_STAGE]) begin
+          band_msb_reg  <= band_msb;
+          band_mant_reg <= band_norm[AVG_W+MANT_W-2-:MANT_W];
+          band_zero_reg <= (band_avg_next_reg == {BAND_AVG_W{1'b0}});
+        end
+      end
+
+      wire signed [SUM_W-1:0] band_msb_log = $signed(
+          {{(SUM_W - MSB_W) {1'b0}}, band_msb_reg}
+      ) * LOG2_STEP;
+      reg signed [SUM_W-1:0] band_sum_reg;
+
+      always @(posedge clk) begin
+        if (stage[SUM_STAGE]) begin
+          band_sum_reg <= band_msb_log + $signed(mantissa_log(band_mant_reg)) + band_gain_term_reg;
+        end
+      end
+
+      // The saturated value fits the 8 bits of RSSI
+      wire signed [SUM_W-1:0] band_whole = band_sum_reg >>> 8;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [SUM_W-1:0] band_rssi = band_zero_reg ? RSSI_MIN :
+                                          (band_whole > RSSI_MAX) ? RSSI_MAX :
+                                          (band_whole < RSSI_MIN) ? RSSI_MIN : band_whole;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign rssi_select = narrow_reg ? band_rssi[RSSI_W-1:0] : rssi_wide[RSSI_W-1:0];
+      assign row_next = {band_avg_next_reg, gain_avg_next_reg, sq_next_reg, avg_next_reg};
+    end else begin : g_no_band
+      assign rssi_select = rssi_wide[RSSI_W-1:0];
+      assign row_next = {gain_avg_next_reg, sq_next_reg, avg_next_reg};
+    end
+  endgenerate
 
   // ==========================================================================
   // Outputs, held until the next result
   // ==========================================================================
+  reg [RSSI_W-1:0] rssi_select_reg;
   reg [RSSI_W-1:0] rssi_out_reg;
   reg sq_out_reg;
 
   always @(posedge clk) begin
+    if (stage[DECIDE_STAGE]) begin
+      rssi_select_reg <= rssi_select;
+    end
     if (stage[LATENCY-1]) begin
-      rssi_out_reg <= rssi_reg;
+      rssi_out_reg <= rssi_select_reg;
       sq_out_reg   <= sq_next_reg;
     end
   end

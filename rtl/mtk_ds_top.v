@@ -319,11 +319,18 @@ module mtk_ds_top #(
   wire                             flt_lag_valid;
   wire [2*`MTK_LINE_W-1:0]         flt_lag0;
   wire [2*`MTK_LINE_W-1:0]         flt_lag1;
+  // The band limit of the RSSI is not built, and the burst detector does not
+  // take it
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                             flt_burst_valid;
+  wire [2*`MTK_LINE_W-1:0]         flt_burst;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   mtk_filter_array #(
       .NUM_CHANNELS(N),
       .TAG_W       (TAG_W),
-      .BAND_EDGE   (0)
+      .BAND_EDGE   (0),
+      .BURST_BAND  (0)
   ) u_filter_array (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -349,7 +356,9 @@ module mtk_ds_top #(
       .m_lag0         (flt_lag0),
       .m_lag1         (flt_lag1),
       .m_lag4         (flt_lag4),
-      .m_lag16        (flt_lag16)
+      .m_lag16        (flt_lag16),
+      .m_burst_valid  (flt_burst_valid),
+      .m_burst        (flt_burst)
   );
 
   // ==========================================================================
@@ -378,19 +387,22 @@ module mtk_ds_top #(
       .OFFSET_9K6  (RSSI_OFFSET),
       .LEAK_SHIFT  (RSSI_LEAK_SHIFT),
       .GAIN_SHIFT  (RSSI_GAIN_SHIFT),
-      .LAG         (0)
+      .LAG         (0),
+      .BAND        (0)
   ) u_burst_det (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .s_valid    (dec_valid),
-      .s_tag      (dec_tag),
-      .s_side     (dec_side),
-      .s_lag_valid(flt_lag_valid),
-      .s_lag0     (flt_lag0),
-      .s_lag1     (flt_lag1),
-      .m_valid    (burst_valid),
-      .m_sq       (burst_sq),
-      .m_rssi     (burst_rssi)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_valid      (dec_valid),
+      .s_tag        (dec_tag),
+      .s_side       (dec_side),
+      .s_lag_valid  (flt_lag_valid),
+      .s_lag0       (flt_lag0),
+      .s_lag1       (flt_lag1),
+      .s_burst_valid(flt_burst_valid),
+      .s_burst      (flt_burst),
+      .m_valid      (burst_valid),
+      .m_sq         (burst_sq),
+      .m_rssi       (burst_rssi)
   );
 
   // ==========================================================================

@@ -6,7 +6,8 @@
 module mtk_filter_array #(
     parameter NUM_CHANNELS = 128,
     parameter TAG_W        = `MTK_TAG_W,
-    parameter BAND_EDGE    = 1
+    parameter BAND_EDGE    = 1,
+    parameter BURST_BAND   = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -35,7 +36,10 @@ module mtk_filter_array #(
     output wire [2*`MTK_LINE_W-1:0] m_lag0,
     output wire [2*`MTK_LINE_W-1:0] m_lag1,
     output wire [2*`MTK_LINE_W-1:0] m_lag4,
-    output wire [2*`MTK_LINE_W-1:0] m_lag16
+    output wire [2*`MTK_LINE_W-1:0] m_lag16,
+
+    output wire                     m_burst_valid,
+    output wire [2*`MTK_LINE_W-1:0] m_burst
 );
 
   // ==========================================================================
@@ -155,23 +159,26 @@ module mtk_filter_array #(
       .LINE_W      (LINE_W),
       .PRE_W       (PRE_W),
       .CH_ADDR_W   (CH_ADDR_W),
-      .BAND_EDGE   (BAND_EDGE)
+      .BAND_EDGE   (BAND_EDGE),
+      .BURST_BAND  (BURST_BAND)
   ) u_line (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .s_valid   (s_valid),
-      .s_channel (s_channel[CH_ADDR_W-1:0]),
-      .s_clear   (s_tag[`MTK_TAG_CLR]),
-      .s_narrow  (s_tag[`MTK_TAG_RATE] == `MTK_RATE_9K6),
-      .s_i       (s_i),
-      .s_q       (s_q),
-      .operands_i(operands_i),
-      .operands_q(operands_q),
-      .lag_valid (m_lag_valid),
-      .lag0      (m_lag0),
-      .lag1      (m_lag1),
-      .lag4      (m_lag4),
-      .lag16     (m_lag16)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_valid    (s_valid),
+      .s_channel  (s_channel[CH_ADDR_W-1:0]),
+      .s_clear    (s_tag[`MTK_TAG_CLR]),
+      .s_narrow   (s_tag[`MTK_TAG_RATE] == `MTK_RATE_9K6),
+      .s_i        (s_i),
+      .s_q        (s_q),
+      .operands_i (operands_i),
+      .operands_q (operands_q),
+      .lag_valid  (m_lag_valid),
+      .lag0       (m_lag0),
+      .lag1       (m_lag1),
+      .lag4       (m_lag4),
+      .lag16      (m_lag16),
+      .burst_valid(m_burst_valid),
+      .burst      (m_burst)
   );
 
   // ==========================================================================

@@ -8,7 +8,8 @@ module mtk_filter_line #(
     parameter LINE_W       = `MTK_LINE_W,
     parameter PRE_W        = `MTK_LINE_W + 1,
     parameter CH_ADDR_W    = 7,
-    parameter BAND_EDGE    = 1
+    parameter BAND_EDGE    = 1,
+    parameter BURST_BAND   = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -27,7 +28,10 @@ module mtk_filter_line #(
     output wire [2*LINE_W-1:0] lag0,
     output wire [2*LINE_W-1:0] lag1,
     output wire [2*LINE_W-1:0] lag4,
-    output wire [2*LINE_W-1:0] lag16
+    output wire [2*LINE_W-1:0] lag16,
+
+    output wire                burst_valid,
+    output wire [2*LINE_W-1:0] burst
 );
 
   // ==========================================================================
@@ -249,6 +253,142 @@ module mtk_filter_line #(
   assign lag1      = band_out[1];
   assign lag4      = band_out[2];
   assign lag16     = band_out[3];
+
+  // ==========================================================================
+  // Band limit of the burst detector's RSSI at 9.6 kbaud
+  // ==========================================================================
+  // Taps of w[0..30], index 0 the newest
+  function signed [7:0] burst_coeff;
+    input integer tap;
+    begin
+      case (tap)
+        0:       burst_coeff = -8'sd3;
+        1:       burst_coeff = -8'sd7;
+        2:       burst_coeff = -8'sd2;
+        3:       burst_coeff = 8'sd22;
+        4:       burst_coeff = 8'sd60;
+        5:       burst_coeff = 8'sd89;
+        6:       burst_coeff = 8'sd86;
+        7:       burst_coeff = 8'sd45;
+        8:       burst_coeff = -8'sd6;
+        9:       burst_coeff = -8'sd33;
+        10:      burst_coeff = -8'sd22;
+        11:      burst_coeff = 8'sd8;
+        12:      burst_coeff = 8'sd25;
+        13:      burst_coeff = 8'sd14;
+        14:      burst_coeff = -8'sd9;
+        15:      burst_coeff = -8'sd19;
+        16:      burst_coeff = -8'sd8;
+        17:      burst_coeff = 8'sd9;
+        18:      burst_coeff = 8'sd14;
+        19:      burst_coeff = 8'sd4;
+        20:      burst_coeff = -8'sd8;
+        21:      burst_coeff = -8'sd10;
+        22:      burst_coeff = -8'sd1;
+        23:      burst_coeff = 8'sd6;
+        24:      burst_coeff = 8'sd6;
+        25:      burst_coeff = 8'sd0;
+        26:      burst_coeff = -8'sd4;
+        27:      burst_coeff = -8'sd3;
+        28:      burst_coeff = 8'sd0;
+        29:      burst_coeff = 8'sd2;
+        30:      burst_coeff = 8'sd1;
+        default: burst_coeff = 8'sd0;
+      endcase
+    end
+  endfunction
+
+  // Low-delay fit over w[0..30], sum 256 (w[31] and w[32] take zero). The
+  // taps are summed in three groups at stage 2, from the held samples of row
+  // A and the sample (group a) and from row B (groups b and c), and the
+  // groups are added, rounded and saturated at stage 3.
+  reg stage4_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage4_reg <= 1'b0;
+    end else begin
+      stage4_reg <= stage3_reg;
+    end
+  end
+
+  generate
+    if (BURST_BAND != 0) begin : g_burst
+      localparam BURST_TAPS = 31;
+      localparam PRODUCT_W = 20;
+      localparam GROUP_W = 20;
+      localparam SCALED_W = GROUP_W - 8;
+
+      // Samples of the taps at stage 2: w[0..8] and w[25..30] held, w[9..24]
+      // on the read port
+      wire [SAMPLE_W-1:0] burst_window[0:BURST_TAPS-1];
+
+      assign burst_window[0] = input_reg;
+
+      for (k = 0; k < 8; k = k + 1) begin : g_burst_near
+        assign burst_window[1+k] = row_a_reg[k*SAMPLE_W+:SAMPLE_W];
+      end
+
+      for (k = 0; k < ROW_SAMPLES; k = k + 1) begin : g_burst_row_b
+        assign burst_window[9+k] = row_data[k*SAMPLE_W+:SAMPLE_W];
+      end
+
+      for (k = 0; k < 6; k = k + 1) begin : g_burst_far
+        assign burst_window[25+k] = row_a_reg[(8+k)*SAMPLE_W+:SAMPLE_W];
+      end
+
+      for (c = 0; c < 2; c = c + 1) begin : g_burst_component
+        localparam signed [SCALED_W-1:0] HIGH = 12'sd511;
+        localparam signed [SCALED_W-1:0] LOW = -12'sd511;
+
+        wire signed [PRODUCT_W-1:0] product[0:BURST_TAPS-1];
+
+        for (t = 0; t < BURST_TAPS; t = t + 1) begin : g_product
+          localparam signed [7:0] COEFF = burst_coeff(t);
+          wire signed [LINE_W-1:0] value = burst_window[t][c*LINE_W+:LINE_W];
+          assign product[t] = value * COEFF;
+        end
+
+        // Group a: w[0..8] and w[25..30], group b: w[9..16], group c: w[17..24]
+        reg signed [GROUP_W-1:0] group_a_reg;
+        reg signed [GROUP_W-1:0] group_b_reg;
+        reg signed [GROUP_W-1:0] group_c_reg;
+
+        always @(posedge clk) begin
+          if (stage2_reg) begin
+            group_a_reg <= product[0] + product[1] + product[2] + product[3] + product[4] +
+                product[5] + product[6] + product[7] + product[8] + product[25] +
+                product[26] + product[27] + product[28] + product[29] + product[30];
+            group_b_reg <= product[9] + product[10] + product[11] + product[12] + product[13] +
+                product[14] + product[15] + product[16];
+            group_c_reg <= product[17] + product[18] + product[19] + product[20] + product[21] +
+                product[22] + product[23] + product[24];
+          end
+        end
+
+        // Sum plus half, shifted by 8 and saturated to -511 to 511. The
+        // fraction bits and the sign of the limited value go unused.
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire signed [GROUP_W-1:0] total = group_a_reg + group_b_reg + group_c_reg + 20'sd128;
+        wire signed [SCALED_W-1:0] scaled = total[GROUP_W-1:8];
+        wire signed [SCALED_W-1:0] limited = (scaled > HIGH) ? HIGH : (scaled < LOW) ? LOW : scaled;
+        /* verilator lint_on UNUSEDSIGNAL */
+        reg [LINE_W-1:0] burst_reg;
+
+        always @(posedge clk) begin
+          if (stage3_reg) begin
+            burst_reg <= limited[LINE_W-1:0];
+          end
+        end
+
+        assign burst[c*LINE_W+:LINE_W] = burst_reg;
+      end
+    end else begin : g_no_burst
+      assign burst = {(2 * LINE_W) {1'b0}};
+    end
+  endgenerate
+
+  assign burst_valid = stage4_reg;
 
   // ==========================================================================
   // Pre-adders

@@ -269,6 +269,8 @@ module mtk_rx_top #(
   wire [2*`MTK_LINE_W-1:0]         flt_lag1;
   wire [2*`MTK_LINE_W-1:0]         flt_lag4;
   wire [2*`MTK_LINE_W-1:0]         flt_lag16;
+  wire                             flt_burst_valid;
+  wire [2*`MTK_LINE_W-1:0]         flt_burst;
 
   mtk_filter_array #(
       .NUM_CHANNELS(N)
@@ -297,7 +299,9 @@ module mtk_rx_top #(
       .m_lag0         (flt_lag0),
       .m_lag1         (flt_lag1),
       .m_lag4         (flt_lag4),
-      .m_lag16        (flt_lag16)
+      .m_lag16        (flt_lag16),
+      .m_burst_valid  (flt_burst_valid),
+      .m_burst        (flt_burst)
   );
 
   // ==========================================================================
@@ -346,17 +350,19 @@ module mtk_rx_top #(
   mtk_burst_det #(
       .NUM_CHANNELS(N)
   ) u_burst_det (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .s_valid    (dec_valid),
-      .s_tag      (dec_tag),
-      .s_side     (dec_side),
-      .s_lag_valid(flt_lag_valid),
-      .s_lag0     (flt_lag0),
-      .s_lag1     (flt_lag1),
-      .m_valid    (burst_valid),
-      .m_sq       (burst_sq),
-      .m_rssi     (burst_rssi)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_valid      (dec_valid),
+      .s_tag        (dec_tag),
+      .s_side       (dec_side),
+      .s_lag_valid  (flt_lag_valid),
+      .s_lag0       (flt_lag0),
+      .s_lag1       (flt_lag1),
+      .s_burst_valid(flt_burst_valid),
+      .s_burst      (flt_burst),
+      .m_valid      (burst_valid),
+      .m_sq         (burst_sq),
+      .m_rssi       (burst_rssi)
   );
 
   // ==========================================================================

@@ -7,6 +7,8 @@ module mtk_burst_det_checker #(
     parameter NUM_CHANNELS = 128,
     parameter LATENCY      = 18,
     parameter LAG_DELAY    = 2,
+    parameter BAND_DELAY   = 4,
+    parameter BAND         = 1,
     parameter WRITE_DELAY  = 10,
     parameter TAG_W        = `MTK_TAG_W
 ) (
@@ -17,9 +19,11 @@ module mtk_burst_det_checker #(
     input wire [  `MTK_SIDE_W-1:0] s_side,
     input wire                     s_lag_valid,
     input wire [2*`MTK_LINE_W-1:0] s_lag0,
+    input wire                     s_burst_valid,
+    input wire [2*`MTK_LINE_W-1:0] s_burst,
     input wire                     m_valid,
     input wire                     m_sq,
-    input wire [  `MTK_RSSI_W-1:0] m_rssi,
+    input wire [  `MTK_RSSI_W-1:0] sq_rssi,
     input wire                     bank_rd_en,
     input wire                     bank_wr_en
 );
@@ -64,7 +68,8 @@ module mtk_burst_det_checker #(
   wire                        clear_out = tag_delay[LATENCY-1][`MTK_TAG_CLR];
   wire        [          7:0] level_out = tag_delay[LATENCY-1][`MTK_TAG_SQ_LEVEL];
 
-  wire signed [  LEVEL_W-1:0] rssi = $signed(m_rssi);
+  // RSSI of B, which the squelch follows at every rate
+  wire signed [  LEVEL_W-1:0] rssi = $signed(sq_rssi);
   wire signed [  LEVEL_W-1:0] open_level = -$signed({3'b000, level_out});
   wire signed [  LEVEL_W-1:0] close_level = open_level - 11'sd3;
 
@@ -81,6 +86,17 @@ module mtk_burst_det_checker #(
   a_input_range :
   assert property (s_lag_valid |-> s_lag0[9:0] != 10'h200 && s_lag0[19:10] != 10'h200)
   else $error("mtk_burst_det: sample at -512 at %0t", $time);
+
+  // Sample of the RSSI band limit four cycles after s_valid, within -511 to 511
+  a_band_timing :
+  assert property (settled && BAND != 0 |-> s_burst_valid == $past(s_valid, BAND_DELAY))
+  else
+    $error("mtk_burst_det: s_burst_valid not %0d cycles after s_valid at %0t", BAND_DELAY, $time);
+
+  a_band_range :
+  assert property (BAND != 0 && s_burst_valid |-> s_burst[9:0] != 10'h200 &&
+                   s_burst[19:10] != 10'h200)
+  else $error("mtk_burst_det: band sample at -512 at %0t", $time);
 
   // Gain code of E up to 23
 
@@ -157,19 +173,23 @@ bind mtk_burst_det mtk_burst_det_checker #(
     .NUM_CHANNELS(NUM_CHANNELS),
     .LATENCY     (LATENCY),
     .LAG_DELAY   (LAG_STAGE),
+    .BAND_DELAY  (BAND_STAGE),
+    .BAND        (BAND),
     .WRITE_DELAY (WRITE_STAGE),
     .TAG_W       (TAG_W)
 ) u_burst_det_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .s_valid    (s_valid),
-    .s_tag      (s_tag),
-    .s_side     (s_side),
-    .s_lag_valid(s_lag_valid),
-    .s_lag0     (s_lag0),
-    .m_valid    (m_valid),
-    .m_sq       (m_sq),
-    .m_rssi     (m_rssi),
-    .bank_rd_en (s_valid),
-    .bank_wr_en (stage[WRITE_STAGE])
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_valid      (s_valid),
+    .s_tag        (s_tag),
+    .s_side       (s_side),
+    .s_lag_valid  (s_lag_valid),
+    .s_lag0       (s_lag0),
+    .s_burst_valid(s_burst_valid),
+    .s_burst      (s_burst),
+    .m_valid      (m_valid),
+    .m_sq         (m_sq),
+    .sq_rssi      (rssi_reg),
+    .bank_rd_en   (s_valid),
+    .bank_wr_en   (stage[WRITE_STAGE])
 );

@@ -8,9 +8,11 @@
 module tb_burst_det #(
     parameter NUM_CHANNELS = 8,
     parameter OFFSET_9K6   = 19444,
+    parameter OFFSET_BAND  = 19298,
     parameter LEAK_SHIFT   = 6,
     parameter GAIN_SHIFT   = 5,
-    parameter LAG          = 1
+    parameter LAG          = 1,
+    parameter BAND         = 1
 );
 
   localparam SLOT = `MTK_SLOT_CYCLES;
@@ -26,6 +28,8 @@ module tb_burst_det #(
   localparam int AVG_W = ((LAG != 0) ? 21 : 20) + LEAK_SHIFT;
   localparam int GAIN_AVG_W = 11 + GAIN_SHIFT;
   localparam int FRACTION_LOG = 771 * (LEAK_SHIFT - 6);
+  localparam int BAND_SHIFT = 5;
+  localparam int BAND_AVG_W = 14 + LEAK_SHIFT;
   localparam int LINE_MAX = 511;
 
   // ==========================================================================
@@ -41,6 +45,8 @@ module tb_burst_det #(
   reg                    s_lag_valid;
   reg  [           19:0] s_lag0;
   reg  [           19:0] s_lag1;
+  reg                    s_burst_valid;
+  reg  [           19:0] s_burst;
   wire                   m_valid;
   wire                   m_sq;
   wire [`MTK_RSSI_W-1:0] m_rssi;
@@ -48,21 +54,25 @@ module tb_burst_det #(
   mtk_burst_det #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .OFFSET_9K6  (OFFSET_9K6),
+      .OFFSET_BAND (OFFSET_BAND),
       .LEAK_SHIFT  (LEAK_SHIFT),
       .GAIN_SHIFT  (GAIN_SHIFT),
-      .LAG         (LAG)
+      .LAG         (LAG),
+      .BAND        (BAND)
   ) dut (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .s_valid    (s_valid),
-      .s_tag      (s_tag),
-      .s_side     (s_side),
-      .s_lag_valid(s_lag_valid),
-      .s_lag0     (s_lag0),
-      .s_lag1     (s_lag1),
-      .m_valid    (m_valid),
-      .m_sq       (m_sq),
-      .m_rssi     (m_rssi)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_valid      (s_valid),
+      .s_tag        (s_tag),
+      .s_side       (s_side),
+      .s_lag_valid  (s_lag_valid),
+      .s_lag0       (s_lag0),
+      .s_lag1       (s_lag1),
+      .s_burst_valid(s_burst_valid),
+      .s_burst      (s_burst),
+      .m_valid      (m_valid),
+      .m_sq         (m_sq),
+      .m_rssi       (m_rssi)
   );
 
   // ==========================================================================
@@ -106,6 +116,7 @@ module tb_burst_det #(
   int rssi_offset;
   int rssi_offset_9k6;
   real band_gain;
+  real offset_gain_band;
   real offset_gain_9k6;
   real lag_gain;
 
@@ -130,6 +141,7 @@ module tb_burst_det #(
     rssi_offset_9k6 = OFFSET_9K6;
     band_gain = $pow(10.0, $itor(BAND_GAIN_LOG) / 2560.0);
     offset_gain_9k6 = $pow(10.0, $itor(OFFSET_9K6 - rssi_offset) / 2560.0);
+    offset_gain_band = $pow(10.0, $itor(OFFSET_BAND - rssi_offset) / 2560.0);
     lag_gain = $pow(10.0, $itor(LAG_GAIN_LOG) / 2560.0);
   endfunction
 
@@ -158,6 +170,7 @@ module tb_burst_det #(
   // Exact model of the average, RSSI and squelch
   // ==========================================================================
   longint model_avg       [NUM_CHANNELS];
+  longint model_band_avg  [NUM_CHANNELS];
   bit     model_sq        [NUM_CHANNELS];
   int     model_previous_i[NUM_CHANNELS];
   int     model_previous_q[NUM_CHANNELS];
@@ -180,15 +193,24 @@ module tb_burst_det #(
   // The gain term is the average of gain_sixteenth() with GAIN_SHIFT fraction
   // bits, in 1/256 dB
   function automatic int model_rssi(longint average, int gain_avg, bit [`MTK_RATE_W-1:0] rate);
+    return log_rssi(average, gain_avg,
+                    narrow_rate(rate) ? rssi_offset_9k6 : rssi_offset + LAG_GAIN_LOG);
+  endfunction
+
+  // RSSI of B2 behind the band limit, which holds p / 32
+  function automatic int model_band_rssi(longint average, int gain_avg);
+    return log_rssi(average, gain_avg, OFFSET_BAND - 771 * BAND_SHIFT);
+  endfunction
+
+  function automatic int log_rssi(longint average, int gain_avg, int offset);
     int e;
     int k;
     int sum;
     if (average == 0) return -128;
     e = 0;
     for (int b = 0; b < AVG_W; b++) if (average[b]) e = b;
-    k = int'(((average << 4) >> e) & 15);
-    sum = 771 * e + mant_log[k] + (gain_avg >>> (GAIN_SHIFT - 4)) - FRACTION_LOG -
-        (narrow_rate(rate) ? rssi_offset_9k6 : rssi_offset + LAG_GAIN_LOG);
+    k   = int'(((average << 4) >> e) & 15);
+    sum = 771 * e + mant_log[k] + (gain_avg >>> (GAIN_SHIFT - 4)) - FRACTION_LOG - offset;
     sum = int'($floor(($itor(sum) + 128.0) / 256.0));
     if (sum > 127) sum = 127;
     if (sum < -128) sum = -128;
@@ -204,9 +226,15 @@ module tb_burst_det #(
 
   expect_t expected[$];
 
-  function automatic void model_sample(int ch, bit [`MTK_TAG_W-1:0] tag, int code, int i, int q);
+  // The squelch follows B of z at every rate. With BAND, RSSI at 9.6 kbaud is
+  // that of B2, the average of the band-limited sample b.
+  function automatic void model_sample(int ch, bit [`MTK_TAG_W-1:0] tag, int code, int i, int q,
+                                       int band_i, int band_q);
     longint average;
+    longint band_average;
     longint power;
+    int band_rssi;
+    bit use_band;
     int rssi;
     int open_level;
     bit sq;
@@ -232,6 +260,7 @@ module tb_burst_det #(
       rssi = model_rssi((power > 0) ? power : 0, gain_now << GAIN_SHIFT, rate);
       if (model_sq[ch] && rssi > open_level - 3 && rssi < open_level) open_clears++;
       model_avg[ch] = 0;
+      model_band_avg[ch] = 0;
       model_sq[ch] = 1'b0;
       gain_avg = gain_now << GAIN_SHIFT;
     end else if (model_avg[ch] == 0) begin
@@ -248,18 +277,32 @@ module tb_burst_det #(
     if (gain_avg >= (1 << (GAIN_AVG_W - 1)) || gain_avg < -(1 << (GAIN_AVG_W - 1))) begin
       fail(ch, $sformatf("gain average %0d past %0d bits", gain_avg, GAIN_AVG_W));
     end
+    band_average = model_band_avg[ch] +
+        ((longint'(band_i) * band_i + longint'(band_q) * band_q + (1 << (BAND_SHIFT - 1))) >>
+         BAND_SHIFT) - (model_band_avg[ch] >> LEAK_SHIFT);
+    if (band_average >= (longint'(1) << BAND_AVG_W)) begin
+      fail(ch, $sformatf("band average %0d past %0d bits", band_average, BAND_AVG_W));
+    end
     rssi = model_rssi(average, gain_avg, rate);
-    sq   = model_sq[ch] ? (rssi > open_level - 3) : (rssi >= open_level);
+    band_rssi = model_band_rssi(band_average, gain_avg);
+    use_band = (BAND != 0) && narrow_rate(rate);
+    sq = model_sq[ch] ? (rssi > open_level - 3) : (rssi >= open_level);
     if (sq && !model_sq[ch]) opens++;
     if (!sq && model_sq[ch]) closes++;
     if (average == 0) zero_averages++;
     exact_db = -200.0;
-    if (average != 0) begin
+    if (use_band && band_average != 0) begin
+      referred = $itor(band_average) * $pow(2.0, BAND_SHIFT - LEAK_SHIFT) / (CIC_GAIN * CIC_GAIN);
+      referred /= code_gain(code) * code_gain(code) * offset_gain_band;
+      exact_db = 10.0 * $log10(referred / (2.0 * FULL_SCALE * FULL_SCALE));
+    end else if (!use_band && average != 0) begin
       referred = $itor(average) / $pow(2.0, LEAK_SHIFT) / (CIC_GAIN * CIC_GAIN);
       referred /= code_gain(code) * code_gain(code) * band;
       exact_db = 10.0 * $log10(referred / (2.0 * FULL_SCALE * FULL_SCALE));
     end
+    if (use_band) rssi = band_rssi;
     model_avg[ch] = average;
+    model_band_avg[ch] = band_average;
     model_sq[ch] = sq;
     model_gain_avg[ch] = gain_avg;
     model_previous_i[ch] = i;
@@ -331,6 +374,12 @@ module tb_burst_det #(
   // sample of the line by three, as from the filter array. At 9.6 kbaud the
   // filter array sends z1 there, which the detector must ignore.
   task automatic send(int ch, bit [`MTK_TAG_W-1:0] tag, int code, int i, int q);
+    send_band(ch, tag, code, i, q, i, q);
+  endtask
+
+  // The sample of the RSSI band limit follows the tag by four cycles
+  task automatic send_band(int ch, bit [`MTK_TAG_W-1:0] tag, int code, int i, int q, int band_i,
+                           int band_q);
     bit [`MTK_SIDE_W-1:0] side;
     bit [19:0] previous;
     previous = tag[`MTK_TAG_CLR] ? 20'd0 :
@@ -341,7 +390,7 @@ module tb_burst_det #(
     side[`MTK_SIDE_SQ] = 1'b0;
     if (ch == last_channel && !tag[`MTK_TAG_CLR]) repeats++;
     last_channel = ch;
-    model_sample(ch, tag, code, i, q);
+    model_sample(ch, tag, code, i, q, band_i, band_q);
     s_valid <= 1'b1;
     s_tag   <= tag;
     s_side  <= side;
@@ -357,7 +406,12 @@ module tb_burst_det #(
     s_lag0      <= $urandom;
     s_lag1      <= previous;
     @(posedge clk);
-    s_lag1 <= $urandom;
+    s_lag1        <= $urandom;
+    s_burst_valid <= 1'b1;
+    s_burst       <= {band_q[`MTK_LINE_W-1:0], band_i[`MTK_LINE_W-1:0]};
+    @(posedge clk);
+    s_burst_valid <= 1'b0;
+    s_burst       <= $urandom;
     if ($urandom_range(999) < reset_pmil) begin
       // Reset with results in flight, next sample in the first cycle after
       repeat ($urandom_range(22)) @(posedge clk);
@@ -370,7 +424,7 @@ module tb_burst_det #(
       rst_n <= 1'b1;
       return;
     end
-    repeat (SLOT - 4) @(posedge clk);
+    repeat (SLOT - 5) @(posedge clk);
     if ($urandom_range(9) == 0) repeat ($urandom_range(5)) @(posedge clk);
   endtask
 
@@ -401,16 +455,21 @@ module tb_burst_det #(
     code_of[ch] = power_code(longint'(amplitude * amplitude * 256.0));
   endfunction
 
-  // At 9.6 kbaud the tone leaves the band limit with its nominal gain on the
+  // At 9.6 kbaud the tone leaves each band limit with its nominal gain on the
   // preamble tail and sync word
-  function automatic void tone(int ch, output int i, output int q);
+  function automatic void tone(int ch, output int i, output int q, output int band_i,
+                               output int band_q);
     real amplitude;
+    real band_amplitude;
     amplitude = FULL_SCALE * $sqrt(2.0) * $pow(10.0, level_db[ch] / 20.0) * code_gain(code_of[ch]) *
         CIC_GAIN;
+    band_amplitude = amplitude * $sqrt(offset_gain_band);
     if (narrow_rate(source.rate[ch])) amplitude *= $sqrt(band_gain);
     else amplitude *= $sqrt(lag_gain / (1.0 + LAG_WEIGHT * $cos(step[ch])));
     i = clamp_line(amplitude * $cos(phase[ch]));
     q = clamp_line(amplitude * $sin(phase[ch]));
+    band_i = clamp_line(band_amplitude * $cos(phase[ch]));
+    band_q = clamp_line(band_amplitude * $sin(phase[ch]));
     phase[ch] += step[ch];
     if (phase[ch] > 2.0 * PI) phase[ch] -= 2.0 * PI;
   endfunction
@@ -419,9 +478,11 @@ module tb_burst_det #(
     bit [`MTK_TAG_W-1:0] tag;
     int i;
     int q;
+    int band_i;
+    int band_q;
     tag = next_sample(ch, 1'b0, pick_rate(), $urandom_range(1), 1'b0);
-    tone(ch, i, q);
-    send(ch, tag, code_of[ch], i, q);
+    tone(ch, i, q, band_i, band_q);
+    send_band(ch, tag, code_of[ch], i, q, band_i, band_q);
   endtask
 
   // ==========================================================================
@@ -594,6 +655,8 @@ module tb_burst_det #(
     bit [`MTK_TAG_W-1:0] tag;
     int i;
     int q;
+    int band_i;
+    int band_q;
     int held;
     real expect_db;
     real error_db;
@@ -615,14 +678,14 @@ module tb_burst_det #(
             send(ch, tag, 0, 0, 0);
             continue;
           end
-          tone(ch, i, q);
-          send(ch, tag, code_of[ch], i, q);
+          tone(ch, i, q, band_i, band_q);
+          send_band(ch, tag, code_of[ch], i, q, band_i, band_q);
 
           // B alone after the tone's first held samples
           held = n - blanked[ch] + 1;
           if (held < STEP_FIRST_CHECK) continue;
           expect_db = level_db[ch] + 10.0 * $log10(1.0 - $pow(1.0 - $pow(2.0, -LEAK_SHIFT), held));
-          if (narrow_rate(source.rate[ch])) begin
+          if (narrow_rate(source.rate[ch]) && BAND == 0) begin
             expect_db += $itor(BAND_GAIN_LOG - (OFFSET_9K6 - rssi_offset)) / 256.0;
           end
 
@@ -676,7 +739,7 @@ module tb_burst_det #(
       if (ch % 4 == 3) continue;
       tone_sample(ch);
       expect_db = level_db[ch];
-      if (narrow_rate(source.rate[ch])) begin
+      if (narrow_rate(source.rate[ch]) && BAND == 0) begin
         expect_db += $itor(BAND_GAIN_LOG - (OFFSET_9K6 - rssi_offset)) / 256.0;
       end
       error_db = $itor(last_rssi) - expect_db;
@@ -711,6 +774,8 @@ module tb_burst_det #(
     int q;
     int code;
     int level;
+    int band_i;
+    int band_q;
     if (segment_left[ch] == 0) begin
       segment[ch] = segment_e'($urandom_range(4));
       segment_left[ch] = $urandom_range(300, 1);
@@ -737,7 +802,7 @@ module tb_burst_det #(
         i = $signed($urandom_range(4)) - 2;
         q = $signed($urandom_range(4)) - 2;
       end
-      SEG_TONE: tone(ch, i, q);
+      SEG_TONE: tone(ch, i, q, band_i, band_q);
       SEG_FULL: begin
         i = ($urandom_range(1) == 1) ? LINE_MAX : -LINE_MAX;
         q = ($urandom_range(1) == 1) ? LINE_MAX : -LINE_MAX;
@@ -751,6 +816,11 @@ module tb_burst_det #(
         if (q < -LINE_MAX) q = -LINE_MAX;
       end
     endcase
+    // The band sample differs from z but for tones
+    if (segment[ch] != SEG_TONE) begin
+      band_i = ($urandom_range(3) == 0) ? $signed($urandom_range(2 * LINE_MAX)) - LINE_MAX : i;
+      band_q = ($urandom_range(3) == 0) ? $signed($urandom_range(2 * LINE_MAX)) - LINE_MAX : q;
+    end
     // A clear whose first reading falls inside the hysteresis of the level
     if (clear && $urandom_range(1) == 1) begin
       level = -model_rssi(longint'(i) * i + longint'(q) * q, gain_sixteenth(code) << GAIN_SHIFT,
@@ -760,7 +830,7 @@ module tb_burst_det #(
         tag[`MTK_TAG_SQ_LEVEL] = level;
       end
     end
-    send(ch, tag, code, i, q);
+    send_band(ch, tag, code, i, q, band_i, band_q);
   endtask
 
   task automatic run_model();
@@ -817,6 +887,8 @@ module tb_burst_det #(
     s_lag_valid = 1'b0;
     s_lag0 = '0;
     s_lag1 = '0;
+    s_burst_valid = 1'b0;
+    s_burst = '0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);

@@ -7,7 +7,7 @@ algorithm, section 5, and the vector files that the testbench replays.
 
 Each vector line is one 4-sps sample, in hexadecimal:
 
-    gap tag side i q mf_i mf_q na_i na_q nb_i nb_q wa_i wa_q wb_i wb_q z0 z1 z4 z16
+    gap tag side i q mf_i mf_q na_i na_q nb_i nb_q wa_i wa_q wb_i wb_q z0 z1 z4 z16 b
 
 gap is the number of clocks from the previous s_valid. A gap of 0 lets the
 testbench choose a random gap of at least 16, and RESET_GAP asks it to reset
@@ -16,7 +16,9 @@ in the first cycle after the reset. Outputs are 16-bit two's complement. The
 samples z0, z1, z4 and z16 of the carrier estimator (section 4.4.1) are 20
 bits each, Q in the upper 10 bits: at 9.6 kbaud (RATE 0 in the tag) the
 nine-tap band limit over the line, otherwise x(n), x(n - 1), x(n - 4) and
-x(n - 16), with the line zero before a clear.
+x(n - 16), with the line zero before a clear. b is the band limit of the
+burst detector's RSSI (section 3.4) over x(n) to x(n - 30), formed at every
+rate, in the same format.
 """
 
 import argparse
@@ -46,6 +48,8 @@ SIDE_W = 27
 LAGS = (0, 1, 4, 16)
 BAND = (-3, -4, 4, 20, 30, 20, 4, -4, -3)
 BAND_LIMIT = 511
+BURST = (-3, -7, -2, 22, 60, 89, 86, 45, -6, -33, -22, 8, 25, 14, -9, -19, -8, 9, 14, 4, -8, -10,
+         -1, 6, 6, 0, -4, -3, 0, 2, 1)
 
 OUT_NAMES = ["mf", "na", "nb", "wa", "wb"]
 RESET_GAP = 0xFF
@@ -108,6 +112,15 @@ def band_limit(window, lag):
     return tuple(out)
 
 
+def burst_limit(window):
+    """Band limit of the RSSI, sum 256, with half added and saturated."""
+    out = []
+    for part in range(2):
+        total = sum(h * window[k][part] for k, h in enumerate(BURST))
+        out.append(max(-BAND_LIMIT, min(BAND_LIMIT, (total + 128) >> 8)))
+    return tuple(out)
+
+
 class FilterModel:
     """Per-channel history and direct-form convolution."""
 
@@ -129,6 +142,7 @@ class FilterModel:
             acc_q = sum(h[j] * window[j][1] for j in range(TAPS))
             out[name] = (round_clip(acc_i, shift_of(name)), round_clip(acc_q, shift_of(name)))
         out["lags"] = [band_limit(window, lag) if narrow else window[lag] for lag in LAGS]
+        out["lags"].append(burst_limit(window))
         return out
 
 

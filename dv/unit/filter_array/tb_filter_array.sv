@@ -6,7 +6,8 @@
 module tb_filter_array #(
     parameter NUM_CHANNELS = 8,
     parameter TAG_W        = `MTK_TAG_W,
-    parameter BAND_EDGE    = 1
+    parameter BAND_EDGE    = 1,
+    parameter BURST_BAND   = 1
 );
 
   localparam LATENCY = 18;
@@ -14,6 +15,7 @@ module tb_filter_array #(
   localparam OUTPUTS = 10;
   localparam LAGS = 4;
   localparam LAG_DELAY = 2;
+  localparam BURST_DELAY = 4;
   localparam MAX_VECTORS = 4096;
   localparam WATCHDOG_CYCLES = 200000;
   localparam RESET_GAP = 'hFF;
@@ -38,37 +40,42 @@ module tb_filter_array #(
   wire [  `MTK_FILT_W-1:0] m_out          [OUTPUTS];
   wire                     m_lag_valid;
   wire [2*`MTK_LINE_W-1:0] m_lag          [   LAGS];
+  wire                     m_burst_valid;
+  wire [2*`MTK_LINE_W-1:0] m_burst;
 
   mtk_filter_array #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .TAG_W       (TAG_W),
-      .BAND_EDGE   (BAND_EDGE)
+      .BAND_EDGE   (BAND_EDGE),
+      .BURST_BAND  (BURST_BAND)
   ) dut (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .s_valid     (s_valid),
-      .s_tag       (s_tag),
-      .s_side      (s_side),
-      .s_i         (s_i),
-      .s_q         (s_q),
-      .m_valid     (m_valid),
-      .m_tag       (m_tag),
-      .m_side      (m_side),
-      .m_mf_i      (m_out[0]),
-      .m_mf_q      (m_out[1]),
-      .m_narrow_a_i(m_out[2]),
-      .m_narrow_a_q(m_out[3]),
-      .m_narrow_b_i(m_out[4]),
-      .m_narrow_b_q(m_out[5]),
-      .m_wide_a_i  (m_out[6]),
-      .m_wide_a_q  (m_out[7]),
-      .m_wide_b_i  (m_out[8]),
-      .m_wide_b_q  (m_out[9]),
-      .m_lag_valid (m_lag_valid),
-      .m_lag0      (m_lag[0]),
-      .m_lag1      (m_lag[1]),
-      .m_lag4      (m_lag[2]),
-      .m_lag16     (m_lag[3])
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_valid      (s_valid),
+      .s_tag        (s_tag),
+      .s_side       (s_side),
+      .s_i          (s_i),
+      .s_q          (s_q),
+      .m_valid      (m_valid),
+      .m_tag        (m_tag),
+      .m_side       (m_side),
+      .m_mf_i       (m_out[0]),
+      .m_mf_q       (m_out[1]),
+      .m_narrow_a_i (m_out[2]),
+      .m_narrow_a_q (m_out[3]),
+      .m_narrow_b_i (m_out[4]),
+      .m_narrow_b_q (m_out[5]),
+      .m_wide_a_i   (m_out[6]),
+      .m_wide_a_q   (m_out[7]),
+      .m_wide_b_i   (m_out[8]),
+      .m_wide_b_q   (m_out[9]),
+      .m_lag_valid  (m_lag_valid),
+      .m_lag0       (m_lag[0]),
+      .m_lag1       (m_lag[1]),
+      .m_lag4       (m_lag[2]),
+      .m_lag16      (m_lag[3]),
+      .m_burst_valid(m_burst_valid),
+      .m_burst      (m_burst)
   );
 
   // ==========================================================================
@@ -95,15 +102,17 @@ module tb_filter_array #(
   logic [`MTK_LINE_W-1:0] vec_q[MAX_VECTORS];
   logic [`MTK_FILT_W-1:0] vec_out[MAX_VECTORS][OUTPUTS];
   logic [2*`MTK_LINE_W-1:0] vec_lag[MAX_VECTORS][LAGS];
+  logic [2*`MTK_LINE_W-1:0] vec_burst[MAX_VECTORS];
   int lag_names[LAGS] = '{0, 1, 4, 16};
 
   // The file order of outputs is mf, narrow a, narrow b, wide a, wide b,
-  // then z0, z1, z4 and z16
+  // then z0, z1, z4 and z16, then the band limit of the RSSI
   task automatic load_vectors(input string path);
     int fd;
     int got;
     logic [15:0] value[OUTPUTS];
     logic [19:0] lag[LAGS];
+    logic [19:0] burst;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open vector file %s", path);
     while (!$feof(
@@ -111,7 +120,7 @@ module tb_filter_array #(
     )) begin
       got = $fscanf(
           fd,
-          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
           vec_gap[vector_count],
           vec_tag[vector_count],
           vec_side[vector_count],
@@ -130,17 +139,21 @@ module tb_filter_array #(
           lag[0],
           lag[1],
           lag[2],
-          lag[3]
+          lag[3],
+          burst
       );
-      if (got == 19) begin
+      if (got == 20) begin
         // Bits above the Mintaka-RX tag are random and handed on
         vec_wide_tag[vector_count] = '0;
-        if (TAG_W > `MTK_TAG_W) vec_wide_tag[vector_count] = {$urandom, $urandom, $urandom, $urandom};
+        if (TAG_W > `MTK_TAG_W)
+          vec_wide_tag[vector_count] = {$urandom, $urandom, $urandom, $urandom};
         vec_wide_tag[vector_count][`MTK_TAG_W-1:0] = vec_tag[vector_count];
         // Without the band-edge filters their outputs are zero
         if (BAND_EDGE == 0) for (int k = 2; k < OUTPUTS; k++) value[k] = '0;
         for (int k = 0; k < OUTPUTS; k++) vec_out[vector_count][k] = value[k];
         for (int k = 0; k < LAGS; k++) vec_lag[vector_count][k] = lag[k];
+        // Without the band limit of the RSSI its output is zero
+        vec_burst[vector_count] = (BURST_BAND != 0) ? burst : '0;
         vector_count++;
         if (vector_count == MAX_VECTORS) break;
       end else if (got > 0) begin
@@ -164,6 +177,9 @@ module tb_filter_array #(
   int lag_sample[$];
   int lag_cycle[$];
   int lags_checked = 0;
+  int burst_sample[$];
+  int burst_cycle[$];
+  int bursts_checked = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -215,6 +231,10 @@ module tb_filter_array #(
              checked - discarded + discarded_lags);
       errors++;
     end
+    if (bursts_checked + burst_sample.size() == 0) begin
+      $error("seed %0d: no band-limited sample checked", seed);
+      errors++;
+    end
     if (checked != vector_count) begin
       $error("seed %0d: %0d of %0d outputs seen or dropped by reset", seed, checked, vector_count);
       errors++;
@@ -240,12 +260,25 @@ module tb_filter_array #(
       issue_cycle.delete();
       lag_sample.delete();
       lag_cycle.delete();
+      burst_sample.delete();
+      burst_cycle.delete();
     end else begin
       if (s_valid) begin
         issue_cycle.push_back(cycle);
         lag_sample.push_back(sent);
         lag_cycle.push_back(cycle + LAG_DELAY);
+        burst_sample.push_back(sent);
+        burst_cycle.push_back(cycle + BURST_DELAY);
         sent <= sent + 1;
+      end
+      if (m_burst_valid) begin
+        check_burst();
+      end else if (burst_cycle.size() > 0 && burst_cycle[0] == cycle) begin
+        $error("seed %0d cycle %0d: no band-limited sample for sample %0d", seed, cycle,
+               burst_sample[0]);
+        errors++;
+        void'(burst_sample.pop_front());
+        void'(burst_cycle.pop_front());
       end
       if (m_lag_valid) begin
         check_lags();
@@ -293,6 +326,24 @@ module tb_filter_array #(
       late_sample = -1;
     end
   end
+
+  // The band limit of the RSSI comes with m_burst_valid
+  task automatic check_burst;
+    int n;
+    if (burst_sample.size() == 0 || burst_cycle[0] != cycle) begin
+      $error("seed %0d cycle %0d: band-limited sample out of place", seed, cycle);
+      errors++;
+      return;
+    end
+    n = burst_sample.pop_front();
+    void'(burst_cycle.pop_front());
+    bursts_checked++;
+    if (m_burst !== vec_burst[n]) begin
+      $error("seed %0d cycle %0d: sample %0d channel %0d band limit = %h, expected %h", seed,
+             cycle, n, vec_tag[n][`MTK_TAG_CH], m_burst, vec_burst[n]);
+      errors++;
+    end
+  endtask
 
   task automatic check_output(input int n);
     int start;
