@@ -53,7 +53,10 @@ filter array on the decimator output, with the same latency of 18 clocks.
 The estimator takes its band-limited samples from the filter array's line
 row (``s_lag0`` with ``s_lag_valid`` two clocks after ``s_valid``, and
 ``s_lag1``, ``s_lag4`` and ``s_lag16`` a clock later) and keeps no sample
-history of its own. The burst detector takes ``s_lag0``. Both hand their results
+history of its own. The burst detector takes ``s_lag0``, ``s_lag1`` as its
+previous sample at 4.8 and 2.4 kbaud, and ``s_burst``, the sample of the
+band limit of its RSSI at 9.6 kbaud, which the filter array forms from the
+same line row 4 clocks after ``s_valid``. Both hand their results
 to the FLL and timing unit with the filter outputs of the same tag. The FLL
 and timing unit writes the burst detector's RSSI and SQ into the side band
 that it hands on.
@@ -173,7 +176,8 @@ agc         ``mtk_agc``                   Power estimate, low-beat or
                                           stretch count and sum, blanking
                                           hold, stretch flag
 burst       ``mtk_burst_det``             In-band power average, squelch,
-                                          previous sample, gain average
+                                          gain average, in-band power
+                                          average of the RSSI
 nco         ``mtk_derotator``             Carrier phase, frequency word,
                                           FLL hold count
 decim       ``mtk_decimator``             Sum and carry of the 4-sps
