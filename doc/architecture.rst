@@ -160,7 +160,7 @@ Arrays over 4,096 bits map to the SRAM macros of IHP SG13G2 through
 ``mtk_sram_1p`` and ``mtk_sram_2p``. Smaller arrays are flip-flops. A bank
 can lower this limit through the ``FLOP_LIMIT`` parameter of
 ``mtk_ctx_bank`` and ``mtk_sram_1p``. The burst bank sets it to 1,024 bits,
-because its 64-bit row would otherwise be up to 4,096 flip-flops with a read
+because its 63-bit row would otherwise be up to 4,096 flip-flops with a read
 multiplexer as wide as the channel count. It is then placed in one macro
 from 17 channels up, a 256 x 64 macro at 128 channels. Every other bank
 keeps the default. The banks are listed below.
@@ -215,11 +215,11 @@ decim                       63            One 256 x 64 macro
 line                        640           Five 256 x 64 macros (two rows)
 timing                      206           SRAM macros
 fll history                 74            Two-port SRAM macros
-burst                       64            One 256 x 64 macro
+burst                       63            One 256 x 64 macro
 freq_est                    251           SRAM macros
 pll                         219           SRAM macros
 sync                        96            SRAM macros
-Total of the context        1,848
+Total of the context        1,768
 registers (``mtk_regs``)    111           Four 256 x 32 two-port macros
 ==========================  ============  ==================================
 

@@ -241,14 +241,14 @@ with the gain that it has on random data, +5.6 dB at 4.8 kbaud (+5.7 dB for
 noise at 2.4 kbaud), so the reading no longer grows with the noise. A single
 p can be negative, and B' is held at zero from below.
 
-At 9.6 kbaud a second average B2, an unsigned 20-bit word, takes the sample
+At 9.6 kbaud a second average B2, an unsigned 19-bit word, takes the sample
 b = bi + j bq of a band limit over the decimator output and the line row
 (``m_burst`` of the filter array, 4 clocks after ``s_valid``):
 
     b(n) = sat_10(floor((sum over i = 0 to 30 of g(i) x(n - i) + 128) / 256)),
     g = (-3, -7, -2, 22, 60, 89, 86, 45, -6, -33, -22, 8, 25, 14, -9, -19,
          -8, 9, 14, 4, -8, -10, -1, 6, 6, 0, -4, -3, 0, 2, 1),
-    B2' = B2 + floor((bi(n)^2 + bq(n)^2 + 16) / 32) - floor(B2 / 64),
+    B2' = B2 + floor((bi(n)^2 + bq(n)^2 + 32) / 64) - floor(B2 / 64),
 
 with the time constant of B, zero after a clear. The taps add up to 256 and
 are a least-squares fit to a delay of five samples up to 0.56 Rs and to zero
@@ -378,7 +378,7 @@ opens within 8 symbols of the preamble at 9.6 and 4.8 kbaud and within 15
 symbols at 2.4 kbaud, where the gain average follows the attack of the AGC
 over more of the preamble, and stays shut on the noise (section 10.3).
 
-The unit reads its row (B, the squelch state, A and B2, 64 bits, bank
+The unit reads its row (B, the squelch state, A and B2, 63 bits, bank
 burst) at ``s_valid``, registers z0 at ``s_lag_valid``, z(n - 1)
 (``s_lag1``) a clock later and b at ``s_burst_valid``, 4 clocks after
 ``s_valid``. Six 10 x 10-bit multipliers (two without the lag-one term and
@@ -455,7 +455,7 @@ Row of the agc bank        61     P (32), low-beat or stretch sum (23),
 The word lengths of the burst detector follow from its parameters. B holds
 21 + ``LEAK_SHIFT`` bits with the lag-one term and 20 + ``LEAK_SHIFT``
 without it, enough for p at full scale over 2^LEAK_SHIFT samples. B2 holds
-14 + ``LEAK_SHIFT`` bits, for p / 32 at full scale. A holds
+13 + ``LEAK_SHIFT`` bits, for p / 64 at full scale. A holds
 11 + ``GAIN_SHIFT`` bits, because g16 lies between -815 (P below 1) and
 +335 (E = 23, j = 7). They are listed below for both builds.
 
@@ -467,8 +467,8 @@ In-band average B      27          30          Unsigned, 6 (RX) or 10 (DS)
                                                fraction bits
 Gain average A         16          19          Two's complement, 1/16 dB, 5
                                                (RX) or 8 (DS) fraction bits
-Band average B2        20          None        Unsigned, 6 fraction bits
-Row of the burst bank  64          50          B, squelch, A, B2 (RX only)
+Band average B2        19          None        Unsigned, 6 fraction bits
+Row of the burst bank  63          50          B, squelch, A, B2 (RX only)
 =====================  ==========  ==========  ================================
 
 4 Derotator, FLL correction and decimator
@@ -1902,7 +1902,7 @@ Bank        Bits   Fields
 ==========  =====  ============================================================
 agc         61     P (32), low-beat or stretch sum (23) and count (3), hold
                    count (2), stretch flag (1)
-burst       64     B (27), squelch (1), A (16), B2 (20)
+burst       63     B (27), squelch (1), A (16), B2 (19)
 freq_est    251    C1, C4, C16 and T (192), P (23), count (5), state (2),
                    SOLVE and SETTLE step or h (5), guard (1), R (23)
 timing      206    Section 6.5

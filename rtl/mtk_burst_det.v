@@ -83,9 +83,9 @@ module mtk_burst_det #(
   localparam signed [SUM_W-1:0] FULL_SCALE_LOG_LAG = FULL_SCALE_LOG + LAG_GAIN_LOG + FRACTION_LOG;
   localparam signed [SUM_W-1:0] FULL_SCALE_LOG_9K6 = OFFSET_9K6_LOG + FRACTION_LOG;
 
-  // The band average takes p / 32, 5 bits of the log less
-  localparam BAND_SHIFT = 5;
-  localparam BAND_AVG_W = 14 + LEAK_SHIFT;
+  // The band average takes p / 64, 6 bits of the log less
+  localparam BAND_SHIFT = 6;
+  localparam BAND_AVG_W = 13 + LEAK_SHIFT;
   localparam integer OFFSET_BAND_INT = OFFSET_BAND;
   localparam signed [SUM_W-1:0] BAND_SHIFT_COUNT = BAND_SHIFT;
   localparam signed [SUM_W-1:0] OFFSET_BAND_LOG = OFFSET_BAND_INT[SUM_W-1:0] + FRACTION_LOG -
@@ -482,7 +482,7 @@ module mtk_burst_det #(
   // ==========================================================================
   // The squelch keeps following B, whose band limit is four samples shorter
   // in delay on the preamble. A second average B2 of the same time constant
-  // takes p / 32 of the sharper band limit, and RSSI at 9.6 kbaud is read
+  // takes p / 64 of the sharper band limit, and RSSI at 9.6 kbaud is read
   // from it through the same gain average.
   wire [RSSI_W-1:0] rssi_select;
 
@@ -521,7 +521,7 @@ module mtk_burst_det #(
           .p  (band_q_square)
       );
 
-      // Power p / 32, rounded, the fraction bits dropped
+      // Power p / 64, rounded, the fraction bits dropped
       localparam BAND_POWER_W = SQUARE_W + 1 - BAND_SHIFT;
       /* verilator lint_off UNUSEDSIGNAL */
       wire [SQUARE_W:0] band_square_sum = {1'b0, band_i_square} + {1'b0, band_q_square} +

@@ -28,7 +28,7 @@ module tb_burst_det #(
   localparam int AVG_W = ((LAG != 0) ? 21 : 20) + LEAK_SHIFT;
   localparam int GAIN_AVG_W = 11 + GAIN_SHIFT;
   localparam int FRACTION_LOG = 771 * (LEAK_SHIFT - 6);
-  localparam int BAND_SHIFT = 5;
+  localparam int BAND_SHIFT = 6;
   localparam int BAND_AVG_W = 14 + LEAK_SHIFT;
   localparam int LINE_MAX = 511;
 
@@ -197,7 +197,7 @@ module tb_burst_det #(
                     narrow_rate(rate) ? rssi_offset_9k6 : rssi_offset + LAG_GAIN_LOG);
   endfunction
 
-  // RSSI of B2 behind the band limit, which holds p / 32
+  // RSSI of B2 behind the band limit, which holds p / 64
   function automatic int model_band_rssi(longint average, int gain_avg);
     return log_rssi(average, gain_avg, OFFSET_BAND - 771 * BAND_SHIFT);
   endfunction
