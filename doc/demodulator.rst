@@ -233,7 +233,10 @@ power average B, an unsigned 27-bit word with 6 fraction bits, as
 so that B / 64 is the mean of p with a time constant of 64 samples
 (16 symbols). The lag-one term is used at 4.8 and 2.4 kbaud only. There
 z(n - 1) is the previous decimator output of the channel, which the filter
-array reads from its line row (``m_lag1``), zero after a clear. In the
+array reads from its line row (``m_lag1``). The line reads as zero before a
+clear, so on the sample after a clear z(n - 1) is the clear's own output,
+which is zero unless the input lies below the blanking floor of section
+3.2. In the
 frequency domain p weights the power at f by 1 + 3 cos(2 pi f / (4 Rs)),
 which is 4 at the carrier and -2 at the edges of the 4-sps band. Behind the
 decimator this weight reads white input noise as its power within 1.25 Rs
@@ -289,7 +292,7 @@ The result is saturated to -128 to 127, and B' = 0 reads -128. C is 19444 at
 9.6 kbaud and 20622 at 4.8 and 2.4 kbaud. This RSSI of B drives the
 squelch at every rate and is the RSSI output at 4.8 and 2.4 kbaud. At 9.6
 kbaud the RSSI output is formed in the same way from B2' in place of B',
-with C = 15443. The value 19265 =
+with C = 14672. The value 19265 =
 round(2560 log10(4 x 2 x 2047^2)) takes the 6 fraction bits of B, the CIC
 gain of 1/4 in amplitude (1/16 in power) and the full scale into account.
 Full scale (0 dBFS) is the power of an input at I = Q = 2047.
@@ -400,7 +403,7 @@ term of RSSI is floor(A' / 16), and C is 19526 + 4 x 771 = 22610.
 Parameter           Default   Meaning
 ==================  ========  ==================================================
 ``OFFSET_9K6``      19444     C at 9.6 kbaud, for 6 fraction bits of B
-``OFFSET_BAND``     19298     C of B2 before the 5 x 771 of its division by 32
+``OFFSET_BAND``     19298     C of B2 before the 6 x 771 of its division by 64
 ``LEAK_SHIFT``      6         Leak of B (time constant 2^LEAK_SHIFT samples)
                               and its fraction bits. Each fraction bit past 6
                               adds 771 to C

@@ -83,20 +83,22 @@ Module                  Parameter            Mintaka-DS value            What it
                                                                          latency, CLIP and side band. This
                                                                          is bit-identical to the CIC at
                                                                          D = 1, whose output is x(b)
-``mtk_filter_array``    ``TAG_W``,           ``MTK_DS_TAG_W``, 0         Without the band-edge filters the
-                        ``BAND_EDGE``                                    narrow and wide outputs are zero
-                                                                         and their products are not
-                                                                         scheduled. The RRC, its line bank,
-                                                                         the lag outputs and the latency of
-                                                                         18 stay
+``mtk_filter_array``    ``TAG_W``,           ``MTK_DS_TAG_W``, 0, 0      Without the band-edge filters the
+                        ``BAND_EDGE``,                                   narrow and wide outputs are zero
+                        ``BURST_BAND``                                   and their products are not
+                                                                         scheduled, and without the burst
+                                                                         band limit ``m_burst`` is zero.
+                                                                         The RRC, its line bank, the lag
+                                                                         outputs and the latency of 18 stay
 ``mtk_burst_det``       ``TAG_W``,           ``MTK_DS_TAG_W``, 19526,    Tag width. Only RSSI is used. The
-                        ``OFFSET_9K6``,      10, 8, 0                    offset C of RATE 0 takes out the
+                        ``OFFSET_9K6``,      10, 8, 0, 0                 offset C of RATE 0 takes out the
                         ``LEAK_SHIFT``,                                  band limit's gain halfway between
                         ``GAIN_SHIFT``,                                  noise (+1.44 dB against 12 kHz)
-                        ``LAG``                                          and the spread signal (+0.61 dB).
+                        ``LAG``, ``BAND``                                and the spread signal (+0.61 dB).
                                                                          B averages over 1,024 beats and
-                                                                         the gain over 256, and the
-                                                                         lag-one term is not built (the
+                                                                         the gain over 256, and neither the
+                                                                         lag-one term nor the second
+                                                                         average B2 is built (the
                                                                          algorithm document's section on
                                                                          RSSI)
 ``mtk_dd_pll``          ``TAG_W``,           ``MTK_DS_TAG_W``,           The shift that turns the frequency
@@ -124,7 +126,8 @@ pre-adders, which only the b filters use.
 
 Defaults: ``TAG_W`` = ``MTK_TAG_W``, ``USE_CIC`` = 1, ``BAND_EDGE`` = 1,
 ``FREQ_SHIFT`` = 10, ``HISTORY_COUNT`` = 0, ``HDR_SEL_LSB`` = 59, ``HDR_SEL_W`` = 2,
-``OFFSET_9K6`` = 19444, ``LEAK_SHIFT`` = 6, ``GAIN_SHIFT`` = 5, ``LAG`` = 1,
+``BURST_BAND`` = 1, ``OFFSET_9K6`` = 19444, ``LEAK_SHIFT`` = 6,
+``GAIN_SHIFT`` = 5, ``LAG`` = 1, ``BAND`` = 1, ``OFFSET_BAND`` = 19298,
 ``SEARCH_TIMEOUT`` = 127, ``REACQ_IDLE`` = 0, ``SETTLED_BOUNDS`` = 1 without
 ``REACQ_IDLE`` and 0 with it, ``DS_MAP`` = 0.
 

@@ -636,6 +636,12 @@ at -128 and 127. The squelch opens at a
 -SQ_LEVEL - 3 or less. ``STATUS.RSSI`` and ``STATUS.SQ_OPEN`` show both at
 the last symbol, and the header RSSI is the RSSI at sync found.
 
+At 9.6 kbaud the squelch is decided on the same power taken behind a
+shorter band limit, which follows the rise of a preamble sooner. It reads
+close to RSSI on noise and on a burst alone, and up to about 3 dB above it
+beside a neighbour 10 dB stronger in the adjacent channel, so the squelch
+there can open while ``STATUS.RSSI`` still reads below -SQ_LEVEL.
+
 A channel is busy from the first symbol at which its squelch is open, a run
 of alternating decisions is seen or a carrier estimate is taken, until its
 frame ends or is aborted, or its search times out. Without a carrier
