@@ -306,8 +306,8 @@ random data. The band limit passes white noise with +1.44 dB, 1.18 times
 its gain on the signal, so a noisy channel reads up to 0.3 dB high. At 4.8
 and 2.4 kbaud C is larger by 1357 (5.30 dB), the gain of p on the preamble
 tail and sync word, which lies between +4.6 dB on the preamble tones and
-+5.6 dB on random data. The C of B2 is 19265 + 33 - 5 x 771, where 5 x 771
-takes out the division of the power by 32 and 33 takes out +0.13 dB, the
++5.6 dB on random data. The C of B2 is 19265 + 33 - 6 x 771, where 6 x 771
+takes out the division of the power by 64 and 33 takes out +0.13 dB, the
 mean power gain of b on the preamble tail and sync word. The table L is
 listed below.
 
@@ -320,10 +320,15 @@ E mod 2   j = 0  j = 1  j = 2  j = 3  j = 4  j = 5  j = 6  j = 7
 
 RSSI therefore reads the mean in-band power of the channel (signal and the
 noise within 1.25 Rs) in dBFS at the input, without the fast-attack bias of
-P. The squelch of a channel opens when RSSI is -SQ_LEVEL or higher and
-closes when RSSI is -SQ_LEVEL - 3 or lower. In between it keeps its state. A
-clear zeroes B and closes the squelch, and the line reads z(n - 1) as zero
-after it. B and A keep running in tracking mode.
+P. The squelch of a channel opens when the RSSI of B is -SQ_LEVEL or higher
+and closes when it is -SQ_LEVEL - 3 or lower. In between it keeps its
+state. At 9.6 kbaud the RSSI of B is not an output. It reads close to the
+RSSI output on noise and on a burst alone, up to about 1 dB below it on a
+preamble far off the carrier before the estimate, and above it beside a
+strong neighbour, by about 4 dB ahead of a burst with a neighbour 10 dB
+above the burst and about 8 dB on an idle channel with a neighbour 30 dB
+above its noise. A clear zeroes B and B2 and closes the squelch. B, B2 and
+A keep running in tracking mode.
 
 A takes the gain of every sample, including samples that the AGC blanks or
 passes far below its level, because the side band does not mark them. An

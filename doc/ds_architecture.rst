@@ -560,7 +560,7 @@ track, corr                      698, 329     SRAM macros
 lock flag                        1            Flip-flops
 pll                              219          SRAM macros
 sync                             96           SRAM macros
-Total                            3,780
+Total                            3,767
 registers (``mtk_regs``)         157          Five 256 x 32 two-port macros
 ===============================  ===========  ================================
 
