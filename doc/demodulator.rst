@@ -323,11 +323,11 @@ noise within 1.25 Rs) in dBFS at the input, without the fast-attack bias of
 P. The squelch of a channel opens when the RSSI of B is -SQ_LEVEL or higher
 and closes when it is -SQ_LEVEL - 3 or lower. In between it keeps its
 state. At 9.6 kbaud the RSSI of B is not an output. It reads close to the
-RSSI output on noise and on a burst alone, up to about 1 dB below it on a
-preamble far off the carrier before the estimate, and above it beside a
+RSSI output on noise and on a burst alone, about 1 dB below it on a
+preamble 1.2 kHz off the carrier before the estimate, and above it beside a
 strong neighbour, by about 4 dB ahead of a burst with a neighbour 10 dB
 above the burst and about 8 dB on an idle channel with a neighbour 30 dB
-above its noise. A clear zeroes B and B2 and closes the squelch. B, B2 and
+above its noise (worked cases of the design review, section 7). A clear zeroes B and B2 and closes the squelch. B, B2 and
 A keep running in tracking mode.
 
 A takes the gain of every sample, including samples that the AGC blanks or

@@ -636,16 +636,16 @@ at -128 and 127. The squelch opens at a
 -SQ_LEVEL - 3 or less. ``STATUS.RSSI`` and ``STATUS.SQ_OPEN`` show both at
 the last symbol, and the header RSSI is the RSSI at sync found.
 
-At 9.6 kbaud the squelch is decided on the same power taken behind a
-shorter band limit, which reads a preamble far off the carrier more fully
-before the carrier estimate. This squelch reading is not shown in a
-register. It lies close to RSSI on noise and on a burst alone, up to about
-1 dB below RSSI on a preamble 1.2 kHz or more off the carrier, and above
-RSSI beside a strong neighbour in the adjacent channel: by about 4 dB on the
-noise ahead of a burst with a neighbour 10 dB above the burst, and by about
-8 dB on an idle channel with a neighbour 30 dB above its noise. At 9.6 kbaud
-SQ_LEVEL is therefore set from the RSSI of the idle channel with its
-neighbours silent, and a neighbour's leakage can hold the squelch open.
+At 9.6 kbaud the squelch is decided on the same power taken behind the
+shorter band limit of the carrier estimator, a reading that no register
+shows. It lies close to RSSI on noise and on a burst alone, about 1 dB below
+RSSI on a preamble 1.2 kHz off the carrier before the carrier estimate, and
+above RSSI beside a strong neighbour in the adjacent channel: about 4 dB on
+the noise ahead of a burst with a neighbour 10 dB above the burst, and about
+8 dB on an idle channel with a neighbour 30 dB above its noise (worked cases
+of the design review, section 7). At 9.6 kbaud SQ_LEVEL is therefore set
+from the RSSI of the idle channel with its neighbours silent, and a
+neighbour's leakage can hold the squelch open.
 
 A channel is busy from the first symbol at which its squelch is open, a run
 of alternating decisions is seen or a carrier estimate is taken, until its
