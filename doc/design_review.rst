@@ -736,3 +736,125 @@ term within 1.25 Rs, and the squelch's 3 dB hysteresis. Models are those of
      - Section 9.3 gives the 1.25 Rs band, both averages and the rise after
        an enable.
      - ``burst_det/clear_step``
+
+7 Context and header review
+===========================
+
+Mintaka-RX's context was brought back to 1,768 bits per channel and
+Mintaka-DS's to 3,767, and four header rules were changed: the decimator
+keeps a sum and a carry per 4-sps sample in place of the CIC's integrators
+and combs, the burst detector takes its previous sample from the filter
+array's line and reads RSSI at 9.6 kbaud from a second average behind a
+sharper band limit, the DS search and tracking rows hold their fields at
+their reach, the PLL holds the symbol after an EVM outlier and stops its
+count before sync found, and the FLL's band-edge pair ends at 0.725 Rs.
+Each change was reviewed as the plan was, from the requirements and the
+changed documents alone, by working cases through it sample by sample and
+symbol by symbol, in three rounds. The claims that held were the sum and
+carry against the CIC over every rate, clear and rate change (2,000 random
+runs), the write-back of the burst row within the slot, the width of B2,
+the bounds of the narrowed DS fields, the PLL's holds over restarts, runs of
+outliers and the count's limits, the lock thresholds in their new units,
+and the FLL slope of the new pair on random data and on the preamble.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 49
+     - At 4.8 kbaud a clear while the input lies below the blanking floor:
+       on the next sample the line's z(n - 1) is the clear's own output,
+       where the burst detector's own copy had read zero, so that sample's
+       RSSI reads up to 5.6 dB higher and the difference decays over about
+       10 samples.
+     - medium
+     - The algorithm document, section 3.4, states that z(n - 1) after a
+       clear is the clear's own output, which is zero unless the input lies
+       below the blanking floor. The model takes the previous sample the
+       same way. The squelch sees the difference only on input too weak to
+       pass -SQ_LEVEL.
+     - ``burst_det/clear_step``, ``burst_det/exact_model``
+   * - 50
+     - With z(n - 1) arriving a clock after z(n), the stages of section 3.4
+       write the burst row back 11 clocks after ``s_valid``, where the text
+       gave 10.
+     - low
+     - Section 3.4 gives the stages that take the late operands (z(n - 1)
+       and, for B2, b at 4 clocks) and the write-back at 12 clocks, within
+       the 15 of the bank rule.
+     - ``burst_det/exact_model_full_bank``, ``top/isolation_spacing``
+   * - 51
+     - The burst bank's storage text (a 64-bit row, a macro from 17
+       channels up) and the context totals were those of the rows before.
+     - low
+     - The microarchitecture documents give the rows and totals as
+       elaborated. ``top/context_total`` reads them from the elaborated
+       design and fails above 1,768 and 3,783 bits.
+     - ``top/context_total``
+   * - 52
+     - A 9.6 kbaud burst at +600 Hz beside a neighbour 10 dB above at
+       -600 Hz: after the derotator the neighbour's edge lies at 5.3 kHz,
+       inside the FLL's upper lobe of either pair, and the FLL's word
+       drifts towards it (about 88 Hz after 100 symbols, 425 Hz after 300),
+       so a long frame's SNR reads several dB low. At offsets of 1 kHz
+       each way the word runs off within 100 symbols.
+     - high
+     - None. The new pair removes the neighbour from the FLL at small
+       relative offsets only. Bounding the FLL's correction after the
+       estimate needs a field the context has no room for. Listed in the
+       known issues.
+     - None, listed
+   * - 53
+     - The adjacent-channel figures of section 10.4 and the short-frame SNR
+       figures of section 7.1 were each measured without the other change.
+     - medium
+     - Both were measured again on the model with both changes.
+     - ``make demod-model``, ``python3 dv/model/run_snr.py``
+   * - 54
+     - Section 6.1 shifted the FLL correction by log2(D) more while
+       section 9 listed the gain as 2^-3 / D, so at 2.4 kbaud the two read
+       a gain 4 times apart.
+     - medium
+     - The rule is stated once, as built.
+     - ``fll_timing/chain_filter_2k4``
+   * - 55
+     - The timing error's amplitude on the preamble was given as about
+       2900 at any level, but the power-of-two normalisation holds it only
+       within a factor of two (2336 to 3716).
+     - low
+     - Section 6.2 gives the range.
+     - ``fll_timing/exact_clean_signal``
+   * - 56
+     - Around a blanked stretch the symbol before the first outlier is
+       disturbed as often as the one after the last, but only the later one
+       is held. m_snr had no precedence for floor(A) = 0 with V = 0, the
+       state table omitted the count's limit before sync found, and the
+       share of symbols held on noise counted one symbol per outlier.
+     - low
+     - Section 7.1 states each. The earlier symbol's share of V is left,
+       because holding it needs the EVM of a symbol before the next one is
+       known.
+     - ``dd_pll/short_impulse_15db``, ``dd_pll/settle_restart``
+   * - 57
+     - The datasheet let the squelch be predicted from ``STATUS.RSSI`` at
+       every rate, but at 9.6 kbaud the squelch follows the nine-tap
+       power and RSSI the sharper one: a noise-free burst 0.35 dB below
+       -SQ_LEVEL at +1.2 kHz shows RSSI at -SQ_LEVEL with the squelch shut,
+       and an idle channel beside a neighbour 30 dB above its noise reads
+       about 8 dB more in the squelch than in RSSI.
+     - medium
+     - The datasheet, section 9.3, and the algorithm document, section
+       3.4, state both readings and how SQ_LEVEL is set at 9.6 kbaud.
+       Listed in the known issues.
+     - ``top/squelch_0``, ``top/hdr_adjacent_strong``
+   * - 58
+     - Section 3.4 gave the C of B2 both for a division by 32 and by 64,
+       3 dB apart, and the DS context total omitted the PLL's 13 bits.
+     - medium
+     - One C (14672) and the total of 3,767 bits.
+     - ``burst_det/exact_model``, ``top/context_total``
