@@ -342,6 +342,33 @@ ds_hdr_rssi            Mintaka-DS RSSI of bursts of 16 to 24 bytes at 10 to
                        21 at -40.7 dBFS and 10 dB, 32 bursts
 =====================  ========================================================
 
+The tests below each rerun one channel of a larger survey, with the survey's
+seed, so that the frame whose header field lay outside its bound on the
+design before the mends of the design review, section 7, is in the list.
+Every header field of every delivered frame on that channel is checked.
+
+======================  =======================================================
+Test                    Requirement or corner case
+======================  =======================================================
+hdr_impulse_snr         SNR of 32-byte frames at 9.6 kbaud and 15 dB Es/N0
+                        with four blanked 6-beat impulses 30 dB above the burst
+                        (I and Q of equal size) in each payload, 8 frames
+ds_hdr_impulse_snr      The same on Mintaka-DS, 2 channels of 8 frames
+hdr_snr_9k6_4db         SNR of frames of 0 to 4 bytes at 4.0 to 4.5 dB Es/N0,
+hdr_snr_4k8_4db         one test per rate, -40 to -20 dBFS, offsets over their
+hdr_snr_2k4_4db         range
+hdr_snr_9k6_20db        The same at 19.5 to 20 dB Es/N0
+hdr_snr_4k8_20db
+hdr_snr_2k4_20db
+hdr_rssi_4k8_4db        RSSI of 4-byte frames at 4.8 kbaud and 4.0 to 4.5 dB
+                        Es/N0
+hdr_adjacent_strong     Header fields of the frames delivered beside a 9.6
+                        kbaud data neighbour 10 dB above, at 10 dB Eb/N0
+context_total           Context bits per channel of both tops at 128 channels,
+                        read from the elaborated design, against 1,768 and
+                        3,783 bits
+======================  =======================================================
+
 The acquisition tests send 400 bursts with 4-byte payloads at 10 dB Eb/N0,
 four on each of 100 channels, so at most 4 may be lost. Each burst follows
 16 to 200 symbols of noise and has its own random level (-35 to -20 dBFS),
