@@ -500,17 +500,20 @@ def snr_text(rows):
             "the carrier, the phase error rises to %.1f dB relative to the noise, and %d of "
             "%d restarted frames read outside the bound, against %d of %d with the FLL held. "
             "The narrow pair of section 5 leaves a phase error of %.1f dB (%.1f dB without a "
-            "neighbour) and %d of %d restarted frames outside, the worst at %+.2f dB. Of the "
-            "frames that the PLL did not restart within the burst, %d of %d read outside the "
-            "bound. No carrier estimate restarted them within the burst, so the averages of "
-            "the PLL still hold the noise and the neighbour ahead of the burst, and the FLL "
-            "and timing loops stayed held while the estimator waited. Their SNR is that of "
-            "an acquisition without a carrier estimate, which the filters cannot mend." % (
+            "neighbour) and %d of %d restarted frames outside, the worst at %+.2f dB. The %d "
+            "frames that the PLL did not restart within the burst read %+.2f to %+.2f dB, %d "
+            "of them outside the bound, and %d carry CRC errors. No carrier "
+            "estimate restarted them within the burst, so the FLL and timing loops stayed "
+            "held while the estimator waited, and the PLL acquired the burst with the timing "
+            "it had on the noise. The count limit of section 7.1 leaves about 5 %% of the "
+            "noise ahead of the burst in A and V at sync found, so these readings are those "
+            "of an acquisition without a carrier estimate, which the filters cannot mend." % (
                 -design["leakage"], clean["outside"], clean["restarted"], design["outside"],
                 design["restarted"], lobes["quadrature"], lobes["outside"], lobes["restarted"],
                 held["outside"], held["restarted"], design["quadrature"],
                 found["No neighbour"]["quadrature"], design["outside"], design["restarted"],
-                design["worst"], design["others_outside"], design["others"]))
+                design["worst"], design["others"], design["others_low"], design["others_high"],
+                design["others_outside"], design["others_crc"]))
 
 
 def section_text(report):

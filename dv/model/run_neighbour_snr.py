@@ -180,6 +180,8 @@ def summary(rows, ebn0):
     return dict(frames=len(rows), restarted=int(inside.sum()), mean=error[inside].mean(),
                 worst=error[inside].min(), outside=int(np.sum(np.abs(error[inside]) > BOUND_DB)),
                 others=len(outer), others_outside=int(np.sum(np.abs(outer) > BOUND_DB)),
+                others_low=outer.min() if len(outer) else 0.0,
+                others_high=outer.max() if len(outer) else 0.0,
                 others_crc=int(np.sum(rows[~inside, 7] == 0)), leakage=evm(4), noise=evm(3),
                 in_phase=evm(1), quadrature=evm(2))
 

@@ -24,7 +24,7 @@ DOC = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "doc"
                    "demodulator.rst")
 SECTION_TITLE = "10.6 Cycle slips"
 MAKE_TARGET = "make slip-model"
-WORKERS = 4
+WORKERS = 3
 LEVEL = -25.0
 PAYLOAD = 32
 NOISE_PAYLOAD = 64
@@ -265,12 +265,56 @@ def section_text(rows, args):
             MAKE_TARGET)) + "\n\n"
     text += "The outcome of every frame is listed below.\n\n"
     text += run_model.table(header, body) + "\n"
+    text += outcome_text(rows)
     parts = ["%d of %d frames at %d dB" % (value[0], value[1], ebn0)
              for ebn0, value in sorted(false.items())]
     if parts:
-        text += run_model_wrap("Without a disturbance a false SLIP was raised on %s." %
-                               ", ".join(parts)) + "\n"
+        noisy = [(label, result) for label, _, _, result in rows if label.startswith("Noise")]
+        slipped = sum(result["slipped"] for _, result in noisy)
+        lost = sum(result["timeout"] for _, result in noisy)
+        text += "\n" + run_model_wrap(
+            "Without a disturbance a false SLIP was raised on %s. %d of the %d frames that "
+            "slipped on noise alone lost the loop and ended in TIMEOUT." % (
+                ", ".join(parts), lost, slipped)) + "\n"
     return text
+
+
+def span_text(values, unit=""):
+    low, high = min(values), max(values)
+    return ("%s%s" % (low, unit)) if low == high else ("%s to %s%s" % (low, high, unit))
+
+
+def outcome_text(rows):
+    """Sentences on the steps that always slip, follow without a slip, or sometimes slip."""
+    steps = {}
+    for label, rate, ebn0, result in rows:
+        if not label.startswith("Noise"):
+            steps.setdefault(case_name(label, ebn0), []).append(result)
+    always = [name for name, results in steps.items()
+              if all(r["slip"] == r["frames"] for r in results)]
+    clean = [name for name, results in steps.items()
+             if all(r["slipped"] == 0 for r in results) and any(r["clean_timeout"] for r in results)]
+    partial = [name for name, results in steps.items()
+               if name not in always and any(r["slipped"] for r in results)]
+    sentences = []
+    if always:
+        sentences.append("Every frame of %s slipped and was aborted as SLIP before the lock "
+                         "timeout." % ", ".join(always))
+    for name in clean:
+        shares = [round(100.0 * r["clean_timeout"] / r["frames"]) for r in steps[name]]
+        sentences.append("%s does not slip, but the phase error stays near 45 degrees for "
+                         "tens of symbols while the integrator and the FLL catch up, so the "
+                         "lock is lost and %s of these frames, which would decode, end in "
+                         "TIMEOUT." % (name, span_text(shares, " %")))
+    for name in partial:
+        results = steps[name]
+        sentences.append("At %s the slower slips come after the lock timeout in %s of %s "
+                         "slipped frames, and %s of the frames without a true slip were "
+                         "flagged." % (name.replace("Step ", ""),
+                                       span_text([r["timeout"] for r in results]),
+                                       span_text([r["slipped"] for r in results]),
+                                       span_text([r["false"] for r in results])))
+    return run_model_wrap(" ".join(sentences)) + "\n" if sentences else ""
 
 
 def run_model_wrap(text):
