@@ -465,10 +465,11 @@ The FLL error of a 4-sps sample is 4 Im(A conj(B)) of the narrow band-edge
 pair, scaled by ``FLL_SCALE``, at every rate and in both modes. The wide pair
 is not used, because at 4.8 and 9.6 kbaud it would reach into the adjacent
 channel. The correction is the error times ``FLL_GAIN_ACQ`` or
-``FLL_GAIN_TRACK``, which are equal, because the carrier estimate does the
-acquisition (section 4.4) and the FLL only tracks what it leaves. While the
-estimator is busy the correction is zero, and the estimate takes the place
-of the correction of the sample that brings it.
+``FLL_GAIN_TRACK``, divided by D (section 6.1). The two gains are equal,
+because the carrier estimate does the acquisition (section 4.4) and the FLL
+only tracks what it leaves. While the estimator is busy the correction is
+zero, and the estimate takes the place of the correction of the sample that
+brings it.
 
 At the first beat (DPHASE 0) of 4-sps sample n the derotator adds the
 correction of sample n - 3 (architecture, section 7). The history row holds
@@ -987,12 +988,14 @@ correction (in 1/16 of a frequency-word LSB) are
     E = 4 (Aq Bi - Ai Bq),
     c = sat_12(floor((E + 2^(k - 1)) / 2^k)),   k = kS + kG + log2(D),
 
-where 2^-kS is ``FLL_SCALE`` and 2^-kG the gain ``FLL_GAIN_ACQ`` or
-``FLL_GAIN_TRACK`` (tag TRACK). The term log2(D) keeps the loop bandwidth in
-symbols the same at every rate. For a noise-free signal at the level of
-section 5 and small offsets, the correction removes about 1/840 of the
-frequency error per 4-sps sample on random data in either mode. The rate
-scales with the square of the signal level at the filters.
+where 2^-kS is ``FLL_SCALE``, 2^-kG the gain ``FLL_GAIN_ACQ`` or
+``FLL_GAIN_TRACK`` (tag TRACK), both the same at every rate, and D the
+decimation factor. The term log2(D) keeps the loop bandwidth in symbols the
+same at every rate, so k is 16, 17 and 18 at 9.6, 4.8 and 2.4 kbaud. For a
+noise-free signal at the level of section 5 and small offsets, the
+correction removes about 1/840 of the frequency error per 4-sps sample on
+random data in either mode. The rate scales with the square of the signal
+level at the filters.
 
 On the preamble the correction of the narrow pair peaks at an offset of
 0.075 of the symbol rate (720 Hz at 9.6 kbaud). It falls to half of the peak
@@ -1021,7 +1024,8 @@ L = A - jB, as
     P = Ai^2 + Aq^2 + Bi^2 + Bq^2,
 
 so that U conj(L) = X + jY, exactly in 34 bits. X and Y are normalised by an
-average of P, which keeps the loop gain independent of the signal level.
+average of P, which keeps the loop gain within a factor of two at any
+signal level.
 The average Q is 24 bits wide, unsigned, and follows p = min(floor(P / 2^8),
 2^24 - 1) with an attack of 1/4 and a decay of 1/32:
 
@@ -1043,8 +1047,14 @@ which is Im(U conj(L) exp(-j 2 pi (theta + 1/4))) scaled. The quarter cycle
 puts the NCO wrap one 4-sps sample after the symbol centre, which is where
 the interpolator of section 6.4 expects it. A positive e advances the NCO.
 On a noise-free signal e varies with the timing offset as a sine of one
-cycle per symbol, with an amplitude of about 2900 on the alternating
-preamble and 1600 on random data. On random data e also carries
+cycle per symbol. At the AGC level its amplitude is about 2970 on the
+alternating preamble and 1600 on random data. The normalisation divides by a
+power of two only, so the amplitude falls with the square of the level
+until Q crosses a power of two, where s drops by one and the amplitude
+doubles. On the preamble it therefore lies between 2100 and 4110 at any
+level, with the step 1.6 dB below the AGC level
+(``python3 dv/model/timing_amplitude.py``, levels 0 to -3 dB in 0.1 dB
+steps). On random data e also carries
 self-noise, about 390 rms at the zero crossings and 1500 rms at the peaks,
 which the narrow pair keeps small at the crossings because its lobes lie
 mostly in the roll-off band.
@@ -1213,7 +1223,8 @@ V            LSB^2, 32 bits                   EVM average
 R            LSB, 3 fraction bits, 19 bits    Reference of the EVM deviation
 H            1 bit                            Hold of the symbol after an
                                               outlier
-n            0 to 511, saturating             Symbols since the last restart
+n            0 to 511, saturating, 31 before  Symbols since the last restart
+             sync found (TRACK low)
 r            2^-16 turn, wraps                Slip reference
 P, Q         8 LSB, 2 fraction bits, signed,  Turn average of the folded
              16 bits each                     square (section 7.2)
@@ -1308,16 +1319,19 @@ towards minus infinity.
    data symbol of a short frame. The outlier test keeps disturbed symbols
    out of the averages, such as those whose samples were blanked or whose
    strobe came a quarter symbol off. The matched filter spreads a blanked
-   stretch of up to 8 beats over the symbols on either side of it. The
-   symbols at its centre exceed 6 V, and the symbol after them, which can
-   read 3 to 7 V, is held with them. A is held as well where abs(Re y) of
-   such a symbol is low, but it follows a rise of the level, so a symbol
-   that reads high once moves A by its share alone. A lasting step of the
-   level by more than about a quarter at 20 dB Es/N0, without a restart,
-   makes every later symbol an outlier and holds R and V until the loop
-   restarts. A fall of the level also holds A, and LOCK is then lost, as
-   after the end of a burst. On Gaussian noise the test drops one symbol in
-   about 400 (e^-6) and lowers V by 2 %.
+   stretch of up to 8 beats over the symbols on either side of it, and both
+   sides are disturbed alike. The symbols at its centre exceed 6 V, and the
+   symbol after them, which can read 3 to 7 V, is held with them. The
+   symbol before the first outlier can read 3 to 6 V as well, but it is
+   processed before the outlier is seen, so it enters V. A is held as well
+   where abs(Re y) of such a symbol is low, but it follows a rise of the
+   level, so a symbol that reads high once moves A by its share alone. A
+   lasting step of the level by more than about a quarter at 20 dB Es/N0,
+   without a restart, makes every later symbol an outlier and holds R and V
+   until the loop restarts. A fall of the level also holds A, and LOCK is
+   then lost, as after the end of a burst. On Gaussian noise one symbol in
+   about 400 (e^-6) is an outlier, so one in about 200 is held with the
+   symbol after it, and V reads about 2 % low.
 
    The limit of n before sync found gives the averages a time constant of
    16 symbols until the frame is found. When a burst's preamble brings no
@@ -1328,8 +1342,8 @@ towards minus infinity.
    frames of 64 symbols at 7 dB Es/N0 read 3.25 to 3.75 dB low after 100
    symbols of noise alone without a restart, against 1 of 160 without the
    noise. With the
-   rounding, the widths of A and V move the SNR of a frame by 0.012 dB at
-   most against exact averages, over 1,660 frames of 0 to 4 bytes
+   rounding, the widths of A and V move the SNR of a frame by 0.014 dB at
+   most against exact averages, over 1,663 frames of 0 to 4 bytes
    (``python3 dv/model/run_snr.py --case short --runs 32 --bands 4,20
    --rounding``).
 6. Lock. LOCK is set when M exceeds half of A (``LOCK_ON``) and cleared
@@ -1343,7 +1357,8 @@ towards minus infinity.
        SNR = round((2 L(floor(A)) - L(V)) x 1541 / 2^14),
 
    limited to 0 to 255, is ``m_snr`` in 0.25 dB units (1541 / 2^14 is
-   4 x 10 log10(2) / 128). It is 0 when floor(A) is 0 and 255 when V is 0.
+   4 x 10 log10(2) / 128). It is 0 when floor(A) is 0, whatever V, and
+   otherwise 255 when V is 0.
    The estimate is Es/N0 = A^2 / V, because V holds the noise of both
    components.
 8. Slip. See section 7.2.
@@ -1389,37 +1404,36 @@ from -40 to -20 dBFS and carrier and clock offsets spread over their
 ranges (``python3 dv/model/run_snr.py --case short --runs 96``). Every
 delivered frame is counted, CRC errors included, and Frames gives those
 delivered of those sent. Fewer frames are delivered at 4 dB, below the
-Eb/N0 of the acquisition target. The three frames beyond 3 dB at 4 dB
-carry CRC errors, with phase errors of 40 to 60 degrees on their data
-symbols.
+Eb/N0 of the acquisition target. The six frames beyond 3 dB at 4 dB carry
+CRC errors (option ``--frames-out`` lists every frame).
 
 =====  ==========  =========  =========  ========  =========  ============
 Rate   Es/N0 (dB)  Frames     Mean (dB)  Low (dB)  High (dB)  Outside 3 dB
 =====  ==========  =========  =========  ========  =========  ============
-9.6    4 to 4.5    597/1152   -0.55      -2.97     +2.72      0
-9.6    10          1152/1152  -0.65      -2.71     +1.63      0
-9.6    19.5 to 20  1152/1152  -0.74      -3.17     +1.37      1
-4.8    4 to 4.5    489/1152   -0.64      -3.17     +1.63      2
-4.8    10          1152/1152  -0.66      -3.67     +1.50      2
-4.8    19.5 to 20  1152/1152  -0.82      -2.68     +1.01      0
-2.4    4 to 4.5    472/1152   -0.67      -3.90     +2.05      1
-2.4    10          1151/1152  -0.65      -3.10     +1.42      1
-2.4    19.5 to 20  1152/1152  -0.93      -3.08     +1.56      1
+9.6    4 to 4.5    602/1152   -0.53      -3.01     +2.58      1
+9.6    10          1152/1152  -0.64      -2.53     +1.60      0
+9.6    19.5 to 20  1152/1152  -0.76      -2.70     +1.39      0
+4.8    4 to 4.5    492/1152   -0.62      -3.77     +1.62      4
+4.8    10          1152/1152  -0.63      -3.79     +1.51      2
+4.8    19.5 to 20  1152/1152  -0.83      -2.82     +1.01      0
+2.4    4 to 4.5    477/1152   -0.67      -3.98     +2.12      1
+2.4    10          1151/1152  -0.64      -3.08     +1.38      1
+2.4    19.5 to 20  1152/1152  -0.96      -3.08     +1.46      1
 =====  ==========  =========  =========  ========  =========  ============
 
-The frames beyond 3 dB at 10 and 20 dB are within 0.7 dB of the bound and
-lie at 3.5 to 4.5 standard deviations of their row, the spread of an
+The frames beyond 3 dB at 10 and 20 dB are within 0.8 dB of the bound and
+lie at 3.3 to 4.6 standard deviations of their row, the spread of an
 average over 50 to 80 symbols. The bound of 3 dB of the interface
 datasheet, section 6.4, is therefore not met on every frame in the model.
 
 With four blanked impulses of 6 beats at 30 dB above Ps in each payload of
 eight 32-byte frames per channel, from the third byte on, at 9.6 kbaud and
 15 dB Es/N0 with Ps from -35 to -25 dBFS, the model reads -0.51 dB on
-average over 768 frames, -1.62 dB at worst
+average over 768 frames, -1.52 dB at worst
 (``python3 dv/model/run_snr.py --case impulse --runs 96``). The same frames
-without impulses read -0.40 dB on average and -1.41 dB at worst (option
-``--impulses 0``). Frames of 32 bytes without impulses read -0.30 to
--0.56 dB on average at 4, 10 and 20 dB, -1.42 dB at worst
+without impulses read -0.40 dB on average and -1.40 dB at worst (option
+``--impulses 0``). Frames of 32 bytes without impulses read -0.25 to
+-0.59 dB on average at 4, 10 and 20 dB, -1.48 dB at worst
 (``python3 dv/model/run_snr.py --case long --runs 24 --frames 4``).
 
 7.2 Cycle slips
@@ -1475,7 +1489,7 @@ Frequency step of 0.02 Rs           A slip in about one frame in five, flagged
                                     ahead of the timeout in about half of them
 Frequency step of 0.03 Rs or more   Slips in every frame, flagged within 4
                                     symbols of the first slip at 0.03 Rs and
-                                    within 23 symbols at 0.05 and 0.08 Rs
+                                    within 26 symbols at 0.05 and 0.08 Rs
 Two turns over 48 symbols           Slips in every frame, flagged within 14
                                     symbols
 Noise alone, 4 to 6 dB Eb/N0        See section 10.6
@@ -1822,8 +1836,9 @@ Parameter           Value            Meaning
 ``EST_SETTLE``      22, 21           Samples blanked after an estimate, 4.8
                                      and 2.4 kbaud, and 9.6 kbaud
 ``FLL_SCALE``       2^-13            Error scaling, narrow pair
-``FLL_GAIN_ACQ``    2^-3 / D         Acquisition gain, after the estimate
-``FLL_GAIN_TRACK``  2^-3 / D         Tracking gain
+``FLL_GAIN_ACQ``    2^-3             Acquisition gain, after the estimate,
+                                     before the division by D of section 6.1
+``FLL_GAIN_TRACK``  2^-3             Tracking gain, before the division by D
 ``FREQ_LIMIT``      6144             Frequency word limit (3.6 kHz), header
                                      units
 ``TIM_KP``          2^-17, 2^-21     Timing loop proportional gain, cycle per
@@ -1910,14 +1925,14 @@ symbols from the first preamble symbol to LOCK.
 ====================  ======  ===============  ===============  ===============
 Configuration         Bursts  9.6 kbaud        4.8 kbaud        2.4 kbaud
 ====================  ======  ===============  ===============  ===============
-As designed           1000    100.0 (32 / 35)  100.0 (31 / 34)  100.0 (31 / 35)
-Previous description  300     57.7 (32 / 56)   39.3 (30 / 51)   45.7 (31 / 63)
-No timing preset      300     100.0 (32 / 36)  99.7 (31 / 34)   100.0 (31 / 34)
-PLL not normalised    300     98.0 (24 / 36)   96.7 (21 / 33)   95.3 (22 / 33)
-Sync found on LOCK    300     100.0 (32 / 36)  100.0 (30 / 33)  100.0 (31 / 34)
-FLL acquisition gain  300     97.3 (32 / 36)   88.0 (31 / 35)   96.0 (31 / 34)
-No band limit         300     100.0 (31 / 33)  100.0 (30 / 33)  100.0 (31 / 34)
-Settle 36 and 37      300     100.0 (36 / 39)  100.0 (34 / 37)  100.0 (35 / 38)
+As designed           1000    100.0 (32 / 36)  100.0 (31 / 34)  100.0 (32 / 35)
+Previous description  300     55.0 (35 / 57)   36.0 (33 / 63)   41.7 (33 / 71)
+No timing preset      300     100.0 (32 / 36)  99.7 (31 / 34)   100.0 (31 / 35)
+PLL not normalised    300     97.3 (26 / 43)   96.7 (24 / 41)   93.3 (24 / 40)
+Sync found on LOCK    300     100.0 (32 / 36)  100.0 (31 / 34)  100.0 (31 / 34)
+FLL acquisition gain  300     97.3 (33 / 36)   88.0 (31 / 35)   96.0 (32 / 35)
+No band limit         300     100.0 (31 / 34)  100.0 (31 / 34)  100.0 (31 / 34)
+Settle 36 and 37      300     100.0 (36 / 39)  100.0 (35 / 37)  100.0 (35 / 39)
 ====================  ======  ===============  ===============  ===============
 
 The design meets the target of 99 % of frames acquired from the 32-symbol
@@ -2064,27 +2079,29 @@ input without the neighbour, and lobes to 8.4 kHz is the narrow pair of f0
 ====================  ======  =========  =====  =====  =======  ======  =======  =======  =====
 Configuration         Frames  Restarted  Mean   Worst  Outside  Others  Outside  Leakage  Phase
 ====================  ======  =========  =====  =====  =======  ======  =======  =======  =====
-No neighbour          599     599        -0.64  -2.11  0        0       0        none     -7.6
-As designed           457     419        -0.71  -3.59  3        38      38       -27.6    -7.5
-Matched filter clean  458     426        -0.69  -3.45  2        32      32       -27.6    -7.6
-FLL held              459     421        -0.73  -3.54  3        38      38       -27.6    -7.4
-Lobes to 8.4 kHz      458     420        -1.51  -7.41  25       38      38       -27.4    -4.9
-Same, FLL held        458     420        -0.73  -6.79  1        38      38       -27.6    -7.5
+No neighbour          599     599        -0.53  -2.09  0        0       0        none     -7.6
+As designed           457     419        -0.64  -3.49  2        38      17       -27.6    -7.5
+Matched filter clean  465     426        -0.62  -3.38  2        39      27       -27.6    -7.6
+FLL held              459     421        -0.66  -3.44  2        38      17       -27.6    -7.4
+Lobes to 8.4 kHz      458     420        -1.44  -6.99  22       38      17       -27.4    -4.9
+Same, FLL held        458     420        -0.67  -6.79  1        38      17       -27.6    -7.5
 ====================  ======  =========  =====  =====  =======  ======  =======  =======  =====
 
 The neighbour's leakage through the matched filter lies 28 dB below the
 noise, and with the matched filter fed without the neighbour 2 of 426
-restarted frames read outside the bound, against 3 of 419. With lobes to 8.4
+restarted frames read outside the bound, against 2 of 419. With lobes to 8.4
 kHz the FLL drags the carrier, the phase error rises to -4.9 dB relative to
-the noise, and 25 of 420 restarted frames read outside the bound, against 1
+the noise, and 22 of 420 restarted frames read outside the bound, against 1
 of 420 with the FLL held. The narrow pair of section 5 leaves a phase error
-of -7.5 dB (-7.6 dB without a neighbour) and 3 of 419 restarted frames
-outside, the worst at -3.59 dB. Of the frames that the PLL did not restart
-within the burst, 38 of 38 read outside the bound. No carrier estimate
-restarted them within the burst, so the averages of the PLL still hold the
-noise and the neighbour ahead of the burst, and the FLL and timing loops
-stayed held while the estimator waited. Their SNR is that of an acquisition
-without a carrier estimate, which the filters cannot mend.
+of -7.5 dB (-7.6 dB without a neighbour) and 2 of 419 restarted frames
+outside, the worst at -3.49 dB. The 38 frames that the PLL did not restart
+within the burst read -5.59 to -0.44 dB, 17 of them outside the bound, and 5
+carry CRC errors. No carrier estimate restarted them within the burst, so
+the FLL and timing loops stayed held while the estimator waited, and the PLL
+acquired the burst with the timing it had on the noise. The count limit of
+section 7.1 leaves about 5 % of the noise ahead of the burst in A and V at
+sync found, so these readings are those of an acquisition without a carrier
+estimate, which the filters cannot mend.
 
 10.5 Search timeouts
 --------------------
@@ -2114,62 +2131,60 @@ turn by more than 0.7 of a half turn. A frame then ends at its first slip
 flag (SLIP) or after 16 symbols without lock (TIMEOUT), whichever comes
 first, and a flag more than 8 symbols before the first true slip is a false
 SLIP. Steps and the ramp start in the middle of a 32-byte payload at 10 dB
-Eb/N0, half of them up and half down, with the carrier and clock offsets of
-section 10.1. Delay is the median and the largest number of symbols from the
-first true slip to the flag. The figures were measured by
-``python3 dv/model/slip_model.py --frames 100``.
+Eb/N0, half of them up and half down, with the offsets of section 10.1. The
+runs without a disturbance use 64-byte payloads. Delay is the median and the
+largest number of symbols from the first true slip to the flag. Every figure
+in this section was measured by ``make slip-model``.
 
-The outcome of the frames with a disturbance is listed below, 100 frames per
-row.
+The outcome of every frame is listed below.
 
-=================  ====  =======  ====  =======  ======  ==========  =============
-Disturbance        Rate  Slipped  SLIP  TIMEOUT  Delay   False SLIP  Clean TIMEOUT
-=================  ====  =======  ====  =======  ======  ==========  =============
-Step 0.01 Rs       9.6   0        0     0        -       0           0
-Step 0.01 Rs       4.8   0        0     0        -       0           0
-Step 0.01 Rs       2.4   0        0     0        -       0           0
-Step 0.015 Rs      9.6   0        0     0        -       0           81
-Step 0.015 Rs      4.8   0        0     0        -       0           92
-Step 0.015 Rs      2.4   0        0     0        -       0           93
-Step 0.02 Rs       9.6   18       6     12       2 / 3   1           81
-Step 0.02 Rs       4.8   22       15    7        2 / 3   2           76
-Step 0.02 Rs       2.4   17       13    4        2 / 3   0           83
-Step 0.03 Rs       9.6   100      100   0        2 / 3   0           0
-Step 0.03 Rs       4.8   100      100   0        2 / 4   0           0
-Step 0.03 Rs       2.4   100      100   0        2 / 3   0           0
-Step 0.05 Rs       9.6   100      100   0        1 / 23  0           0
-Step 0.05 Rs       4.8   100      100   0        1 / 23  0           0
-Step 0.05 Rs       2.4   100      100   0        1 / 13  0           0
-Step 0.08 Rs       9.6   100      100   0        6 / 20  0           0
-Step 0.08 Rs       4.8   100      100   0        7 / 22  0           0
-Step 0.08 Rs       2.4   100      100   0        6 / 20  0           0
-Two turns in 48    9.6   100      100   0        2 / 14  0           0
-Two turns in 48    4.8   100      100   0        2 / 3   0           0
-Two turns in 48    2.4   100      100   0        2 / 3   0           0
-=================  ====  =======  ====  =======  ======  ==========  =============
+===============  ====  ======  =======  ====  =======  ======  ==========  =============
+Disturbance      Rate  Frames  Slipped  SLIP  TIMEOUT  Delay   False SLIP  Clean TIMEOUT
+===============  ====  ======  =======  ====  =======  ======  ==========  =============
+Step 0.01 Rs     9.6   100     0        0     0        -       0           0
+Step 0.01 Rs     4.8   100     0        0     0        -       0           0
+Step 0.01 Rs     2.4   100     0        0     0        -       0           0
+Step 0.015 Rs    9.6   100     0        0     0        -       0           87
+Step 0.015 Rs    4.8   100     0        0     0        -       0           96
+Step 0.015 Rs    2.4   100     0        0     0        -       0           93
+Step 0.02 Rs     9.6   100     20       9     11       2 / 3   2           78
+Step 0.02 Rs     4.8   100     22       15    7        2 / 3   0           78
+Step 0.02 Rs     2.4   100     17       13    4        2 / 3   0           83
+Step 0.03 Rs     9.6   100     100      100   0        2 / 3   0           0
+Step 0.03 Rs     4.8   100     100      100   0        2 / 4   0           0
+Step 0.03 Rs     2.4   100     100      100   0        2 / 3   0           0
+Step 0.05 Rs     9.6   100     100      100   0        1 / 23  0           0
+Step 0.05 Rs     4.8   100     100      100   0        1 / 23  0           0
+Step 0.05 Rs     2.4   100     100      100   0        1 / 13  0           0
+Step 0.08 Rs     9.6   100     100      100   0        6 / 21  0           0
+Step 0.08 Rs     4.8   100     100      100   0        7 / 26  0           0
+Step 0.08 Rs     2.4   100     100      100   0        6 / 20  0           0
+Two turns in 48  9.6   100     100      100   0        2 / 14  0           0
+Two turns in 48  4.8   100     100      100   0        2 / 3   0           0
+Two turns in 48  2.4   100     100      100   0        2 / 3   0           0
+None, 4 dB       9.6   175     0        0     0        -       8           12
+None, 4 dB       4.8   156     4        0     4        -       6           9
+None, 4 dB       2.4   137     2        0     2        -       2           7
+None, 5 dB       9.6   257     0        0     0        -       0           4
+None, 5 dB       4.8   276     3        0     3        -       2           4
+None, 5 dB       2.4   258     1        0     1        -       1           3
+None, 6 dB       9.6   340     0        0     0        -       0           0
+None, 6 dB       4.8   357     0        0     0        -       0           0
+None, 6 dB       2.4   342     0        0     0        -       0           0
+None, 10 dB      9.6   399     0        0     0        -       0           0
+None, 10 dB      4.8   400     0        0     0        -       0           0
+None, 10 dB      2.4   400     0        0     0        -       0           0
+===============  ====  ======  =======  ====  =======  ======  ==========  =============
 
-Every frame with a step of 0.03 Rs or more, or with the ramp, slipped and
-was aborted as SLIP before the lock timeout. A step of 0.015 Rs does not
-slip, but the phase error stays near 45 degrees for tens of symbols while
-the integrator and the FLL catch up, so the lock is lost and 81 to 93 % of
-these frames, which would decode, end in TIMEOUT. At 0.02 Rs the slower
-slips come after the lock timeout in 4 to 12 of 17 to 22 frames, and 0 to
-2 of the frames without a true slip were flagged.
+Every frame of Step 0.03 Rs, Step 0.05 Rs, Step 0.08 Rs, Two turns in 48
+slipped and was aborted as SLIP before the lock timeout. Step 0.015 Rs does
+not slip, but the phase error stays near 45 degrees for tens of symbols
+while the integrator and the FLL catch up, so the lock is lost and 87 to 96
+% of these frames, which would decode, end in TIMEOUT. At 0.02 Rs the slower
+slips come after the lock timeout in 4 to 11 of 17 to 22 slipped frames, and
+0 to 2 of the frames without a true slip were flagged.
 
-Without a disturbance, with 64-byte payloads and 150 bursts per row
-(``python3 dv/model/slip_model.py --noise-frames 150 --only Noise``), the
-frames acquired and their outcomes are listed below.
-
-==========  ====  ======  =======  ==========  =============
-Eb/N0 (dB)  Rate  Frames  Slipped  False SLIP  Clean TIMEOUT
-==========  ====  ======  =======  ==========  =============
-4           9.6   60      0        3           3
-4           4.8   59      2        3           6
-4           2.4   52      1        0           1
-5           9.6   96      0        0           0
-==========  ====  ======  =======  ==========  =============
-
-At 4 dB the turn test raises a false SLIP on 3 of about 60 frames at 9.6 and
-4.8 kbaud, so the target of a rare false detection is not met there. The
-three slipped frames at 4 dB lost the loop altogether and ended in TIMEOUT.
-The false rate at 10 dB was not measured.
+Without a disturbance a false SLIP was raised on 16 of 468 frames at 4 dB, 3
+of 791 frames at 5 dB, 0 of 1039 frames at 6 dB, 0 of 1199 frames at 10 dB.
+10 of the 10 frames that slipped on noise alone lost the loop and ended in
+TIMEOUT.
