@@ -77,7 +77,7 @@ LAG_GAIN_LOG = 1357
 # averaged with this leak, so that the gain of one beat does not scatter it
 GAIN_LEAK = 2.0 ** -5
 
-EVENT_DELAY = 8                  # beats from the event's symbol to its REACQ
+EVENT_DELAY = 8                  # beats from the event's symbol to its sample
 NORMALISED = dict(
     kp_acq=2 * np.pi * 2.0 ** -4, ki_acq=2 * np.pi * 2.0 ** -8,
     kp_track=2 * np.pi * 2.0 ** -6, ki_track=2 * np.pi * 2.0 ** -11, amp_g=4,
@@ -105,7 +105,8 @@ NORMALISED = dict(
 # leak (default GAIN_LEAK), band_gain_log the offset of the band limit in
 # 1/256 dB (default BAND_GAIN_LOG), gain_restart the average restarting on
 # every sample whose in-band power is zero (default True), not only at a clear
-# event_delay: beats from a REACQ's symbol to the sample that carries it
+# event_delay: beats from the symbol of a REACQ or TRACK to the sample that
+# carries it
 # timeout_reacq: a search timeout raises REACQ "always", or only after
 # "settle" (a search that saw SETTLE)
 # settled_timeout: a search that saw SETTLE ends 2R symbols after its last
@@ -276,6 +277,7 @@ class Demodulator:
         self.settling = zeros(bool)
         self.estimates = [[] for _ in range(count)]
         self.reacq_due = np.full(count, -1)
+        self.track_due = np.full(count, -1)
         self.lost_estimates = 0
 
         # timing
@@ -284,7 +286,7 @@ class Demodulator:
         self.line_power = zeros()
         self.mf_history = np.zeros((count, 4), dtype=complex)
         self.pending = [np.full(count, -1.0), np.full(count, -1.0)]
-        self.pending_settle = [zeros(bool), zeros(bool)]
+        self.pending_settle = zeros(bool)
 
         # PLL
         self.pll_phase = zeros()
@@ -313,6 +315,7 @@ class Demodulator:
         self.lost_estimates += int((mask & ((self.est_state == SOLVE)
                                             | ((self.est_state == SETTLE) & ~clear))).sum())
         self.reacq_due[mask] = -1
+        self.track_due[mask] = -1
         self.track[mask] = False
         preset = self.o["freq_preset"]
         landed = self.est_state != WAIT
@@ -594,6 +597,9 @@ class Demodulator:
         due = (self.reacq_due >= 0) & (self.reacq_due <= self.beat - 1)
         if due.any():
             self.reacquire(due)
+        tracked = (self.track_due >= 0) & (self.track_due <= self.beat - 1)
+        self.track[tracked] = True
+        self.track_due[tracked] = -1
         self.line = np.roll(self.line, 1, axis=1)
         self.line[:, 0] = x
 
@@ -660,14 +666,15 @@ class Demodulator:
         # cubic needs n - 1 to n + 2, so the symbol is formed two samples on.
         ready = self.pending[1] >= 0
         if ready.any():
-            self.symbol(np.flatnonzero(ready), self.pending[1][ready], self.pending_settle[1][ready])
+            self.symbol(np.flatnonzero(ready), self.pending[1][ready], self.pending_settle[ready])
+        # A wrap in the previous sample's update strobes on this sample, which
+        # decides SETTLE
         self.pending[1] = self.pending[0]
-        self.pending_settle[1] = self.pending_settle[0]
+        self.pending_settle = self.settling.copy()
         self.pending[0] = np.full(self.count, -1.0)
         crossed = np.floor(self.theta) > np.floor(previous)
         mu = (np.floor(self.theta) - previous) / np.maximum(self.theta - previous, 1e-9)
         self.pending[0][crossed] = np.clip(mu[crossed], 0.0, 1.0 - 1e-9)
-        self.pending_settle[0] = self.settling.copy()
         self.theta = np.mod(self.theta, 1.0)
         self.index += 1
 
@@ -813,7 +820,10 @@ class Demodulator:
                 continue
             self.events[ch].append((event if isinstance(event, str) else "frame", beat))
             if event == "start":
-                self.track[ch] = True
+                if self.o["event_delay"]:
+                    self.track_due[ch] = beat + self.o["event_delay"]
+                else:
+                    self.track[ch] = True
                 self.sync[ch].header = dict(freq=self.residual_freq(ch), rssi=int(self.rssi[ch]))
                 continue
             if isinstance(event, dict):

@@ -573,8 +573,9 @@ def section_text(report):
              "wide pair at 4.8 and 2.4 kbaud. The last two take the band limit of "
              "section 4.4.1 away at 9.6 kbaud, and hold SETTLE until the filters "
              "contain only corrected samples (36 samples at 9.6 kbaud and 37 at the "
-             "other rates, section 4.4.2). The model delivers a REACQ event 8 beats "
-             "after the symbol that raised it, as the event store does."), "",
+             "other rates, section 4.4.2). The model delivers REACQ and TRACK events 8 "
+             "beats after the symbol that raised them, as the event store does, and a "
+             "symbol takes SETTLE from the sample that strobes it (section 6.4)."), "",
         "10.1 Acquisition",
         "----------------", "",
         wrap("The share of bursts delivered, in percent, is listed below with 4-byte "
