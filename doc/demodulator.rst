@@ -1342,8 +1342,8 @@ towards minus infinity.
    frames of 64 symbols at 7 dB Es/N0 read 3.25 to 3.75 dB low after 100
    symbols of noise alone without a restart, against 1 of 160 without the
    noise. With the
-   rounding, the widths of A and V move the SNR of a frame by 0.014 dB at
-   most against exact averages, over 1,663 frames of 0 to 4 bytes
+   rounding, the widths of A and V move the SNR of a frame by 0.011 dB at
+   most against exact averages, over 1,668 frames of 0 to 4 bytes
    (``python3 dv/model/run_snr.py --case short --runs 32 --bands 4,20
    --rounding``).
 6. Lock. LOCK is set when M exceeds half of A (``LOCK_ON``) and cleared
@@ -1404,36 +1404,36 @@ from -40 to -20 dBFS and carrier and clock offsets spread over their
 ranges (``python3 dv/model/run_snr.py --case short --runs 96``). Every
 delivered frame is counted, CRC errors included, and Frames gives those
 delivered of those sent. Fewer frames are delivered at 4 dB, below the
-Eb/N0 of the acquisition target. The six frames beyond 3 dB at 4 dB carry
-CRC errors (option ``--frames-out`` lists every frame).
+Eb/N0 of the acquisition target. Six of the seven frames beyond 3 dB at
+4 dB carry CRC errors (option ``--frames-out`` lists every frame).
 
 =====  ==========  =========  =========  ========  =========  ============
 Rate   Es/N0 (dB)  Frames     Mean (dB)  Low (dB)  High (dB)  Outside 3 dB
 =====  ==========  =========  =========  ========  =========  ============
-9.6    4 to 4.5    602/1152   -0.53      -3.01     +2.58      1
-9.6    10          1152/1152  -0.64      -2.53     +1.60      0
-9.6    19.5 to 20  1152/1152  -0.76      -2.70     +1.39      0
-4.8    4 to 4.5    492/1152   -0.62      -3.77     +1.62      4
-4.8    10          1152/1152  -0.63      -3.79     +1.51      2
-4.8    19.5 to 20  1152/1152  -0.83      -2.82     +1.01      0
-2.4    4 to 4.5    477/1152   -0.67      -3.98     +2.12      1
-2.4    10          1151/1152  -0.64      -3.08     +1.38      1
-2.4    19.5 to 20  1152/1152  -0.96      -3.08     +1.46      1
+9.6    4 to 4.5    608/1152   -0.56      -3.20     +1.93      2
+9.6    10          1152/1152  -0.65      -3.34     +1.53      1
+9.6    19.5 to 20  1152/1152  -0.76      -2.73     +1.36      0
+4.8    4 to 4.5    493/1152   -0.63      -3.75     +1.59      3
+4.8    10          1152/1152  -0.64      -3.95     +1.51      3
+4.8    19.5 to 20  1152/1152  -0.85      -2.90     +0.99      0
+2.4    4 to 4.5    478/1152   -0.67      -3.92     +2.09      2
+2.4    10          1151/1152  -0.64      -3.07     +1.40      1
+2.4    19.5 to 20  1152/1152  -0.98      -3.07     +1.51      1
 =====  ==========  =========  =========  ========  =========  ============
 
-The frames beyond 3 dB at 10 and 20 dB are within 0.8 dB of the bound and
-lie at 3.3 to 4.6 standard deviations of their row, the spread of an
+The frames beyond 3 dB at 10 and 20 dB are within 1.0 dB of the bound and
+lie at 3.3 to 4.9 standard deviations of their row, the spread of an
 average over 50 to 80 symbols. The bound of 3 dB of the interface
 datasheet, section 6.4, is therefore not met on every frame in the model.
 
 With four blanked impulses of 6 beats at 30 dB above Ps in each payload of
 eight 32-byte frames per channel, from the third byte on, at 9.6 kbaud and
 15 dB Es/N0 with Ps from -35 to -25 dBFS, the model reads -0.51 dB on
-average over 768 frames, -1.52 dB at worst
+average over 768 frames, -1.62 dB at worst
 (``python3 dv/model/run_snr.py --case impulse --runs 96``). The same frames
-without impulses read -0.40 dB on average and -1.40 dB at worst (option
+without impulses read -0.40 dB on average and -1.37 dB at worst (option
 ``--impulses 0``). Frames of 32 bytes without impulses read -0.25 to
--0.59 dB on average at 4, 10 and 20 dB, -1.48 dB at worst
+-0.59 dB on average at 4, 10 and 20 dB, -1.53 dB at worst
 (``python3 dv/model/run_snr.py --case long --runs 24 --frames 4``).
 
 7.2 Cycle slips
@@ -1910,8 +1910,10 @@ the timing preset of section 4.4.3, the amplitude normalisation of section
 acquisition at its former gain with the wide pair at 4.8 and 2.4 kbaud. The
 last two take the band limit of section 4.4.1 away at 9.6 kbaud, and hold
 SETTLE until the filters contain only corrected samples (36 samples at 9.6
-kbaud and 37 at the other rates, section 4.4.2). The model delivers a REACQ
-event 8 beats after the symbol that raised it, as the event store does.
+kbaud and 37 at the other rates, section 4.4.2). The model delivers REACQ
+and TRACK events 8 beats after the symbol that raised them, as the event
+store does, and a symbol takes SETTLE from the sample that strobes it
+(section 6.4).
 
 10.1 Acquisition
 ----------------
@@ -1925,14 +1927,14 @@ symbols from the first preamble symbol to LOCK.
 ====================  ======  ===============  ===============  ===============
 Configuration         Bursts  9.6 kbaud        4.8 kbaud        2.4 kbaud
 ====================  ======  ===============  ===============  ===============
-As designed           1000    100.0 (32 / 36)  100.0 (31 / 34)  100.0 (32 / 35)
-Previous description  300     55.0 (35 / 57)   36.0 (33 / 63)   41.7 (33 / 71)
-No timing preset      300     100.0 (32 / 36)  99.7 (31 / 34)   100.0 (31 / 35)
-PLL not normalised    300     97.3 (26 / 43)   96.7 (24 / 41)   93.3 (24 / 40)
-Sync found on LOCK    300     100.0 (32 / 36)  100.0 (31 / 34)  100.0 (31 / 34)
-FLL acquisition gain  300     97.3 (33 / 36)   88.0 (31 / 35)   96.0 (32 / 35)
-No band limit         300     100.0 (31 / 34)  100.0 (31 / 34)  100.0 (31 / 34)
-Settle 36 and 37      300     100.0 (36 / 39)  100.0 (35 / 37)  100.0 (35 / 39)
+As designed           1000    100.0 (32 / 35)  100.0 (31 / 34)  100.0 (31 / 35)
+Previous description  300     54.7 (35 / 59)   36.0 (32 / 61)   40.0 (33 / 67)
+No timing preset      300     100.0 (32 / 35)  99.7 (31 / 34)   100.0 (31 / 35)
+PLL not normalised    300     96.3 (26 / 44)   97.0 (23 / 40)   95.0 (24 / 40)
+Sync found on LOCK    300     100.0 (32 / 35)  100.0 (31 / 34)  100.0 (31 / 34)
+FLL acquisition gain  300     97.7 (32 / 36)   85.3 (31 / 35)   96.0 (31 / 35)
+No band limit         300     100.0 (30 / 33)  100.0 (31 / 34)  100.0 (31 / 34)
+Settle 36 and 37      300     100.0 (36 / 39)  100.0 (34 / 37)  100.0 (35 / 38)
 ====================  ======  ===============  ===============  ===============
 
 The design meets the target of 99 % of frames acquired from the 32-symbol
@@ -1970,15 +1972,15 @@ combinations of +-2.4 kHz and +-100 ppm in turn, and points with fewer than
 ====  ====================  ========  ========  ========  ========  ======
 Rate  Offsets               Eb/N0 dB  Theory    Limit     Model     Bits
 ====  ====================  ========  ========  ========  ========  ======
-9.6   0 Hz, 0 ppm           4         1.25e-02  2.29e-02  1.47e-02  56320
-9.6   0 Hz, 0 ppm           6         2.39e-03  5.95e-03  2.82e-03  95744
-9.6   0 Hz, 0 ppm           7         7.73e-04  2.39e-03  1.19e-03  100352
-9.6   0 Hz, 0 ppm           8         1.91e-04  7.73e-04  2.94e-04  101888
-9.6   +-2.4 kHz, +-100 ppm  4         1.25e-02  2.29e-02  1.47e-02  14848
-9.6   +-2.4 kHz, +-100 ppm  6         2.39e-03  5.95e-03  2.94e-03  66048
-9.6   +-2.4 kHz, +-100 ppm  7         7.73e-04  2.39e-03  8.06e-04  90624
-9.6   +-2.4 kHz, +-100 ppm  8         1.91e-04  7.73e-04  2.21e-04  99328
-2.4   +-2.4 kHz, +-100 ppm  7         7.73e-04  2.39e-03  1.22e-03  93696
+9.6   0 Hz, 0 ppm           4         1.25e-02  2.29e-02  1.47e-02  57344
+9.6   0 Hz, 0 ppm           6         2.39e-03  5.95e-03  2.78e-03  96256
+9.6   0 Hz, 0 ppm           7         7.73e-04  2.39e-03  1.28e-03  100352
+9.6   0 Hz, 0 ppm           8         1.91e-04  7.73e-04  2.73e-04  102400
+9.6   +-2.4 kHz, +-100 ppm  4         1.25e-02  2.29e-02  1.49e-02  14336
+9.6   +-2.4 kHz, +-100 ppm  6         2.39e-03  5.95e-03  2.96e-03  65536
+9.6   +-2.4 kHz, +-100 ppm  7         7.73e-04  2.39e-03  8.34e-04  91136
+9.6   +-2.4 kHz, +-100 ppm  8         1.91e-04  7.73e-04  2.82e-04  99328
+2.4   +-2.4 kHz, +-100 ppm  7         7.73e-04  2.39e-03  1.23e-03  93696
 ====  ====================  ========  ========  ========  ========  ======
 
 All 9 judged points are within the limit.
@@ -2019,7 +2021,7 @@ delivered and the bursts that brought no estimate are listed below.
 Configuration     Rate  Neighbour  Its rate  Level dB  Delivered (%)  No estimate
 ================  ====  =========  ========  ========  =============  ===========
 As designed       9.6   data       9.6       +0        100.0          0
-As designed       9.6   data       9.6       +10       63.0           23
+As designed       9.6   data       9.6       +10       62.0           23
 As designed       9.6   preamble   9.6       +0        40.0           25
 As designed       9.6   preamble   9.6       +10       6.0            27
 As designed       4.8   data       4.8       +0        100.0          0
@@ -2033,27 +2035,27 @@ As designed       2.4   preamble   2.4       +0        100.0          0
 As designed       2.4   preamble   2.4       +10       100.0          0
 As designed       2.4   data       9.6       +10       100.0          0
 No band limit     9.6   data       9.6       +0        99.0           0
-No band limit     9.6   data       9.6       +10       7.0            0
+No band limit     9.6   data       9.6       +10       9.0            0
 No band limit     9.6   preamble   9.6       +0        3.0            5
 No band limit     9.6   preamble   9.6       +10       0.0            100
 FLL held          9.6   data       9.6       +0        100.0          0
-FLL held          9.6   data       9.6       +10       66.0           23
+FLL held          9.6   data       9.6       +10       65.0           23
 FLL held          9.6   preamble   9.6       +0        44.0           22
 FLL held          9.6   preamble   9.6       +10       6.0            27
 Lobes to 8.4 kHz  9.6   data       9.6       +0        100.0          0
-Lobes to 8.4 kHz  9.6   data       9.6       +10       40.0           23
+Lobes to 8.4 kHz  9.6   data       9.6       +10       41.0           23
 Lobes to 8.4 kHz  9.6   preamble   9.6       +0        30.0           24
 Lobes to 8.4 kHz  9.6   preamble   9.6       +10       6.0            27
 ================  ====  =========  ========  ========  =============  ===========
 
 With a 9.6 kbaud neighbour 10 dB above a 9.6 kbaud burst, the band limit of
-section 4.4.1 raises the share delivered from 7.0 to 63.0 % with random data
+section 4.4.1 raises the share delivered from 9.0 to 62.0 % with random data
 and from 0.0 to 6.0 % with a preamble. The target of 99 % is not reached
 next to such neighbours in 4 cases, so the neighbour problem is not yet
-solved: 9.6 kbaud with data at 9.6 kbaud +10 dB (63.0 %), 9.6 kbaud with
+solved: 9.6 kbaud with data at 9.6 kbaud +10 dB (62.0 %), 9.6 kbaud with
 preamble at 9.6 kbaud +0 dB (40.0 %), 9.6 kbaud with preamble at 9.6 kbaud
 +10 dB (6.0 %), 4.8 kbaud with data at 9.6 kbaud +10 dB (38.0 %). Random
-data 10 dB above gives 66.0 % with the FLL held after the estimate and 40.0
+data 10 dB above gives 65.0 % with the FLL held after the estimate and 41.0
 % with a narrow pair of f0 0.625 and W 0.5, whose upper lobe reaches 8.4 kHz
 at 9.6 kbaud and takes in the leakage. The rest of the loss lies in the
 carrier estimate, which does not land on many of these bursts. A preamble
@@ -2079,23 +2081,23 @@ input without the neighbour, and lobes to 8.4 kHz is the narrow pair of f0
 ====================  ======  =========  =====  =====  =======  ======  =======  =======  =====
 Configuration         Frames  Restarted  Mean   Worst  Outside  Others  Outside  Leakage  Phase
 ====================  ======  =========  =====  =====  =======  ======  =======  =======  =====
-No neighbour          599     599        -0.53  -2.09  0        0       0        none     -7.6
-As designed           457     419        -0.64  -3.49  2        38      17       -27.6    -7.5
-Matched filter clean  465     426        -0.62  -3.38  2        39      27       -27.6    -7.6
-FLL held              459     421        -0.66  -3.44  2        38      17       -27.6    -7.4
-Lobes to 8.4 kHz      458     420        -1.44  -6.99  22       38      17       -27.4    -4.9
-Same, FLL held        458     420        -0.67  -6.79  1        38      17       -27.6    -7.5
+No neighbour          599     599        -0.54  -2.15  0        0       0        none     -7.6
+As designed           464     426        -0.68  -3.52  1        38      17       -27.6    -7.5
+Matched filter clean  472     434        -0.65  -3.41  1        38      26       -27.6    -7.5
+FLL held              466     428        -0.69  -3.47  1        38      17       -27.6    -7.4
+Lobes to 8.4 kHz      465     427        -1.41  -7.02  22       38      17       -27.4    -5.1
+Same, FLL held        465     427        -0.68  -6.89  1        38      17       -27.6    -7.4
 ====================  ======  =========  =====  =====  =======  ======  =======  =======  =====
 
 The neighbour's leakage through the matched filter lies 28 dB below the
-noise, and with the matched filter fed without the neighbour 2 of 426
-restarted frames read outside the bound, against 2 of 419. With lobes to 8.4
-kHz the FLL drags the carrier, the phase error rises to -4.9 dB relative to
-the noise, and 22 of 420 restarted frames read outside the bound, against 1
-of 420 with the FLL held. The narrow pair of section 5 leaves a phase error
-of -7.5 dB (-7.6 dB without a neighbour) and 2 of 419 restarted frames
-outside, the worst at -3.49 dB. The 38 frames that the PLL did not restart
-within the burst read -5.59 to -0.44 dB, 17 of them outside the bound, and 5
+noise, and with the matched filter fed without the neighbour 1 of 434
+restarted frames read outside the bound, against 1 of 426. With lobes to 8.4
+kHz the FLL drags the carrier, the phase error rises to -5.1 dB relative to
+the noise, and 22 of 427 restarted frames read outside the bound, against 1
+of 427 with the FLL held. The narrow pair of section 5 leaves a phase error
+of -7.5 dB (-7.6 dB without a neighbour) and 1 of 426 restarted frames
+outside, the worst at -3.52 dB. The 38 frames that the PLL did not restart
+within the burst read -5.94 to -0.46 dB, 17 of them outside the bound, and 5
 carry CRC errors. No carrier estimate restarted them within the burst, so
 the FLL and timing loops stayed held while the estimator waited, and the PLL
 acquired the burst with the timing it had on the noise. The count limit of
@@ -2117,7 +2119,7 @@ SETTLE.
 Configuration           Bursts  Delivered (%)  Lost estimates
 ======================  ======  =============  ==============
 As designed             500     100.0          0
-REACQ on every timeout  500     100.0          14
+REACQ on every timeout  500     100.0          10
 ======================  ======  =============  ==============
 
 10.6 Cycle slips
@@ -2162,15 +2164,15 @@ Step 0.08 Rs     2.4   100     100      100   0        6 / 20  0           0
 Two turns in 48  9.6   100     100      100   0        2 / 14  0           0
 Two turns in 48  4.8   100     100      100   0        2 / 3   0           0
 Two turns in 48  2.4   100     100      100   0        2 / 3   0           0
-None, 4 dB       9.6   175     0        0     0        -       8           12
-None, 4 dB       4.8   156     4        0     4        -       6           9
-None, 4 dB       2.4   137     2        0     2        -       2           7
-None, 5 dB       9.6   257     0        0     0        -       0           4
+None, 4 dB       9.6   173     0        0     0        -       6           11
+None, 4 dB       4.8   157     4        0     4        -       5           9
+None, 4 dB       2.4   139     3        0     3        -       2           8
+None, 5 dB       9.6   259     0        0     0        -       0           4
 None, 5 dB       4.8   276     3        0     3        -       2           4
 None, 5 dB       2.4   258     1        0     1        -       1           3
-None, 6 dB       9.6   340     0        0     0        -       0           0
-None, 6 dB       4.8   357     0        0     0        -       0           0
-None, 6 dB       2.4   342     0        0     0        -       0           0
+None, 6 dB       9.6   343     0        0     0        -       0           0
+None, 6 dB       4.8   360     1        0     1        -       0           0
+None, 6 dB       2.4   343     1        0     1        -       0           0
 None, 10 dB      9.6   399     0        0     0        -       0           0
 None, 10 dB      4.8   400     0        0     0        -       0           0
 None, 10 dB      2.4   400     0        0     0        -       0           0
@@ -2184,7 +2186,7 @@ while the integrator and the FLL catch up, so the lock is lost and 87 to 96
 slips come after the lock timeout in 4 to 11 of 17 to 22 slipped frames, and
 0 to 2 of the frames without a true slip were flagged.
 
-Without a disturbance a false SLIP was raised on 16 of 468 frames at 4 dB, 3
-of 791 frames at 5 dB, 0 of 1039 frames at 6 dB, 0 of 1199 frames at 10 dB.
-10 of the 10 frames that slipped on noise alone lost the loop and ended in
+Without a disturbance a false SLIP was raised on 13 of 469 frames at 4 dB, 3
+of 793 frames at 5 dB, 0 of 1046 frames at 6 dB, 0 of 1199 frames at 10 dB.
+13 of the 13 frames that slipped on noise alone lost the loop and ended in
 TIMEOUT.
