@@ -827,7 +827,8 @@ and the FLL slope of the new pair on random data and on the preamble.
        2900 at any level, but the power-of-two normalisation holds it only
        within a factor of two (2336 to 3716).
      - low
-     - Section 6.2 gives the range.
+     - Section 6.2 gives the range over the level, 2100 to 4110, as
+       ``python3 dv/model/timing_amplitude.py`` measures it.
      - ``fll_timing/exact_clean_signal``
    * - 56
      - Around a blanked stretch the symbol before the first outlier is
