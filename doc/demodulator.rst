@@ -349,19 +349,19 @@ below in dB, with the frames whose header RSSI lies outside +-2 dB.
 Rate  Es/N0     Frames        Mean   SD    Range           Outside
 ====  ========  ============  =====  ====  ==============  =======
 9.6   No noise  1500 of 1500  +0.00  0.10  -0.26 to +0.36  0
-9.6   4         641 of 1500   +0.25  0.53  -1.90 to +1.90  2
-9.6   5         1036 of 1500  +0.19  0.49  -1.53 to +1.80  0
-9.6   7         1440 of 1500  +0.16  0.46  -1.44 to +1.55  1
-9.6   10        1500 of 1500  +0.07  0.36  -1.12 to +1.25  0
+9.6   4         637 of 1500   +0.26  0.54  -1.90 to +1.90  3
+9.6   5         1043 of 1500  +0.20  0.49  -1.53 to +1.80  0
+9.6   7         1441 of 1500  +0.16  0.46  -1.44 to +1.55  1
+9.6   10        1500 of 1500  +0.07  0.36  -1.12 to +1.24  0
 4.8   No noise  1500 of 1500  +0.08  0.04  -0.04 to +0.18  0
-4.8   4         506 of 1500   +0.09  0.60  -1.68 to +2.26  2
-4.8   5         988 of 1500   +0.06  0.56  -1.83 to +1.62  0
-4.8   7         1461 of 1500  +0.01  0.50  -1.76 to +1.49  0
-4.8   10        1500 of 1500  -0.00  0.36  -1.32 to +1.12  0
+4.8   4         505 of 1500   +0.09  0.59  -1.68 to +2.26  2
+4.8   5         995 of 1500   +0.06  0.56  -1.83 to +1.89  0
+4.8   7         1462 of 1500  +0.02  0.50  -1.76 to +1.49  0
+4.8   10        1500 of 1500  +0.00  0.36  -1.32 to +1.12  0
 2.4   No noise  1500 of 1500  -0.15  0.06  -0.32 to -0.03  0
-2.4   4         470 of 1500   +0.02  0.58  -2.05 to +1.61  0
-2.4   5         929 of 1500   -0.03  0.55  -1.79 to +1.43  0
-2.4   7         1440 of 1500  -0.07  0.48  -1.56 to +1.50  0
+2.4   4         479 of 1500   +0.02  0.58  -2.05 to +1.61  0
+2.4   5         920 of 1500   -0.03  0.55  -1.79 to +1.43  0
+2.4   7         1441 of 1500  -0.07  0.48  -1.56 to +1.50  0
 2.4   10        1498 of 1500  -0.11  0.37  -1.63 to +1.09  0
 ====  ========  ============  =====  ====  ==============  =======
 
