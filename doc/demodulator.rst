@@ -375,10 +375,11 @@ weight before the burst is no larger than that of B lowered the spread by
 
 With a neighbour 10 dB above the burst at 9.6 kbaud and 10 dB Eb/N0,
 without offsets (``--bursts 400 --esn0 10 --rates 0 --neighbour``), the
-error is +0.24 dB on average (sd 0.43 dB, up to +1.54 dB, none of 298
-frames outside +-2 dB). Read from B, it would be +1.12 dB (up to +2.81 dB,
-22 frames outside), from the part of the neighbour that the band limit of
-z passes between 6.5 and 11 kHz.
+error is +0.23 dB on average (sd 0.44 dB, up to +1.53 dB, none of 306
+frames outside +-2 dB). Read from B, it was +1.12 dB (up to +2.81 dB, 22 of
+298 frames outside) in the same run on the model before its TRACK and
+SETTLE timing followed the design, from the part of the neighbour that the
+band limit of z passes between 6.5 and 11 kHz.
 
 On a burst at 10 dB Eb/N0, B rises about 9 dB above the noise at every
 rate. With SQ_LEVEL set 3 dB above the RSSI of the noise alone, the squelch
