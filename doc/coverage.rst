@@ -164,7 +164,7 @@ result check                              ``crc_error``, ``bad_length``,
                                           ``slip_ramp``, ``header_clip``,
                                           ``header_inverted``,
                                           ``clean_all128``
-Mintaka-RX units           196    63      All, ``clear_at_commit_8ch``
+Mintaka-RX units           204    64      All, ``clear_at_commit_8ch``
                                           of the context engine now left
                                           out (section 5)
 Mintaka-DS top level, no   8      2       All, at 128 and 8 channels
@@ -178,16 +178,16 @@ result check                              ``burst_after_abandon``,
                                           ``page_overrun``,
                                           ``reset_midtraffic``,
                                           ``noise_short``
-Mintaka-DS units           44     12      All (code search, candidates, FFT,
+Mintaka-DS units           45     12      All (code search, candidates, FFT,
                                           tracking unit, register unit with
                                           the DS map)
 =========================  =====  ======  ====================================
 
-The other 42 Mintaka-RX tests with a result check are left out. The
+The other 66 Mintaka-RX tests with a result check are left out. The
 error-rate, acquisition, isolation, squelch and noise-only tests exercise
 the same logic as the chosen ones with longer inputs, and a single
 noise-only run takes more than nine minutes under Verilator. Of the
-Mintaka-DS list, the other 26 tests with a result check are left out for
+Mintaka-DS list, the other 29 tests with a result check are left out for
 their run time. The ten ``acq_ci`` seeds run at 16 channels and would add a
 third build of the Mintaka-DS top level, and the isolation comparisons are
 not simulations. No top-level test without a result check is left out, and
@@ -336,12 +336,14 @@ has been shown to be unreachable.
 =========
 
 The figures below were measured by ``make coverage`` on a clean clone of the
-committed design with eight cores. The step took 445 s, and its simulations
-2,454 s of processor time. Every build and run of the set completed, and both
-totals meet the 90 % target. ``clear_at_commit_8ch`` of the context engine
-is left out of the set, because Verilator's random sequence at seed 52
-misses one of the commit-cycle cases that the test requires; it passes in
-the simulator.
+committed design with eight cores. The step took 1,162 s, and its
+simulations 6,838 s of processor time. Every build of the set completed,
+and every run passed but the two PLL unit tests of the known-issues list
+(``short_lead_noise_7db`` and ``short_impulse_15db``, which fail under
+Verilator's seeds and add no coverage), and both totals meet the 90 %
+target. ``clear_at_commit_8ch`` of the context engine is left out of the
+set, because Verilator's random sequence at seed 52 misses one of the
+commit-cycle cases that the test requires; it passes in the simulator.
 
 The figures per unit are listed below.
 
@@ -351,29 +353,29 @@ Unit                       Lines         Lines %  Branches      Branches %
 Input scheduler            10 of 10      100.0    22 of 22      100.0
 Context engine             45 of 45      100.0    78 of 78      100.0
 AGC                        68 of 68      100.0    62 of 62      100.0
-Burst detector             54 of 54      100.0    53 of 53      100.0
-Derotator and decimator    327 of 327    100.0    72 of 72      100.0
-Filter array               120 of 120    100.0    76 of 76      100.0
+Burst detector             62 of 62      100.0    73 of 74      98.6
+Derotator and decimator    332 of 332    100.0    80 of 80      100.0
+Filter array               123 of 123    100.0    86 of 86      100.0
 Carrier estimator          122 of 122    100.0    150 of 150    100.0
 FLL and timing recovery    207 of 211    98.1     102 of 106    96.2
-Decision-feedback PLL      136 of 136    100.0    177 of 180    98.3
+Decision-feedback PLL      137 of 137    100.0    189 of 192    98.4
 Frame synchronizer         43 of 45      95.6     80 of 80      100.0
 Frame output               62 of 62      100.0    72 of 72      100.0
 Registers                  118 of 118    100.0    172 of 172    100.0
 Top level                  none          none     none          none
 DS search line             23 of 23      100.0    16 of 16      100.0
 DS FFT                     287 of 289    99.3     32 of 32      100.0
-DS candidates              117 of 117    100.0    79 of 80      98.8
+DS candidates              116 of 116    100.0    79 of 80      98.8
 DS code search             none          none     none          none
-DS tracking unit           187 of 193    96.9     251 of 254    98.8
+DS tracking unit           195 of 201    97.0     249 of 252    98.8
 DS top level               7 of 7        100.0    12 of 12      100.0
-Mintaka-RX units           1312 of 1318  99.5     1116 of 1123  99.4
-Mintaka-DS units           621 of 629    98.7     390 of 394    99.0
-Total                      1933 of 1947  99.3     1506 of 1517  99.3
+Mintaka-RX units           1329 of 1335  99.6     1166 of 1174  99.3
+Mintaka-DS units           628 of 636    98.7     388 of 392    99.0
+Total                      1957 of 1971  99.3     1554 of 1566  99.2
 =========================  ============  =======  ============  ==========
 
 All 27 frame bins were hit, over 231 frames of the 46 passed Mintaka-RX
-top-level tests. The cover properties of the checkers were hit at 25 of 28
+top-level tests. The cover properties of the checkers were hit at 26 of 29
 points. The three missed are the APB access completed after reset, and the
 output stream's transfer after reset and beat offered in reset. Every
 exclusion of section 4 matched points, and none of them was reached.
@@ -388,6 +390,11 @@ them. ``build/coverage/uncovered.txt`` lists their lines after each run, and
 =========================  =========================  ========================
 Unit                       Not reached                Test that would reach it
 =========================  =========================  ========================
+Burst detector             Lower limit of the RSSI    Burst detector test at
+                           of B2 (9.6 kbaud)          9.6 kbaud with B2 at its
+                                                      smallest nonzero value
+                                                      under the largest gain
+                                                      of the AGC
 FLL and timing recovery    Both limits of the Farrow  Timing unit test at full
                            output, and the clamp of   scale with samples of
                            the power sample           alternating sign, so
@@ -420,13 +427,16 @@ DS FFT                     Saturation of the bin      FFT unit test with bins
                                                       exclusion once the word
                                                       lengths rule it out
 DS candidates              Saturation of the          None known. Seven looks
-                           candidate sum              of at most 65,535 sum to
-                                                      458,745, below the
-                                                      19-bit limit, so it is
-                                                      unreachable if a sum
-                                                      never outlives its
-                                                      looks. An exclusion
-                                                      needs that shown
+                           candidate sum              of at most 27,008 sum to
+                                                      189,056, below the
+                                                      18-bit limit that the
+                                                      row holds, and the
+                                                      candidates checker
+                                                      asserts the held sum
+                                                      fits. An exclusion
+                                                      needs the bound shown
+                                                      for a sum that outlives
+                                                      its looks
 DS tracking unit           FLL history write held     Tracking test in which
                            back by a read of the      the derotator reads the
                            same channel, and its      channel's history in
