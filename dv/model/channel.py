@@ -78,14 +78,16 @@ def complex_noise(rng, n, power):
     return np.sqrt(power / 2.0) * (rng.standard_normal(n) + 1j * rng.standard_normal(n))
 
 
-def adjacent_channel(rng, n, baud, level_dbfs, side=1):
-    """Random-data BPSK 12.5 kHz away, limited by the channelizer's filter."""
+def adjacent_channel(rng, n, baud, level_dbfs, side=1, offset_hz=0.0):
+    """Random-data BPSK 12.5 kHz away, limited by the channelizer's filter.
+    offset_hz is the neighbour's carrier offset from its own channel centre."""
     period = SAMPLE_RATE / baud
     count = int(n / period) + 2 * PULSE_SPAN + 2
     symbols = rng.choice([-1.0, 1.0], count)
     base = shape(symbols, baud, 0.0, -PULSE_SPAN * period, n)
     t = np.arange(n) / SAMPLE_RATE
-    tone = np.exp(1j * (2 * np.pi * side * CHANNEL_SPACING * t + rng.uniform(0, 2 * np.pi)))
+    tone = np.exp(1j * (2 * np.pi * side * CHANNEL_SPACING * t + 2 * np.pi * offset_hz * t
+                        + rng.uniform(0, 2 * np.pi)))
     taps = signal.remez(95, [0, ADJACENT_CUTOFF, ADJACENT_STOP, SAMPLE_RATE / 2],
                         [1, 0], fs=SAMPLE_RATE)
     return np.sqrt(dbfs_power(level_dbfs)) * signal.lfilter(taps, 1.0, base * tone)
@@ -144,8 +146,9 @@ def synthesize(n_samples, bursts, rng, noise=0.0, impulses=(), adjacent=None):
     level_dbfs) tuples, each a short burst of random phase, or (sample,
     length, level_dbfs, "square") for beats whose I and Q are of equal size
     with random signs. adjacent is one
-    neighbour (baud, level_dbfs, side), a list of them, or None, with side
-    +1 above the channel and -1 below it. Returns I, Q as int arrays and a
+    neighbour (baud, level_dbfs, side) or (baud, level_dbfs, side, offset_hz),
+    a list of them, or None, with side +1 above the channel and -1 below it
+    and offset_hz the neighbour's carrier offset from its own channel centre. Returns I, Q as int arrays and a
     boolean array marking samples at full scale.
     """
     x = np.zeros(n_samples, dtype=complex)
@@ -155,8 +158,8 @@ def synthesize(n_samples, bursts, rng, noise=0.0, impulses=(), adjacent=None):
         x += complex_noise(rng, n_samples, noise)
     if adjacent is not None:
         neighbours = [adjacent] if np.isscalar(adjacent[0]) else adjacent
-        for baud, level_dbfs, side in neighbours:
-            x += adjacent_channel(rng, n_samples, baud, level_dbfs, side)
+        for neighbour in neighbours:
+            x += adjacent_channel(rng, n_samples, *neighbour)
     for impulse in impulses:
         position, length, level_dbfs = impulse[:3]
         amplitude = np.sqrt(dbfs_power(level_dbfs))
