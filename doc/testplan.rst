@@ -342,10 +342,10 @@ ds_hdr_rssi            Mintaka-DS RSSI of bursts of 16 to 24 bytes at 10 to
                        21 at -40.7 dBFS and 10 dB, 32 bursts
 =====================  ========================================================
 
-The tests below each rerun one channel of a larger survey, with the survey's
-seed, so that the frame whose header field lay outside its bound on the
-design before the mends of the design review, section 7, is in the list.
-Every header field of every delivered frame on that channel is checked.
+The tests below each rerun one or two channels of a larger survey, with the
+survey's seed, so that a frame whose header field lay outside its bound in
+the survey is in the list. Every header field of every delivered frame on
+those channels is checked.
 
 ======================  =======================================================
 Test                    Requirement or corner case
@@ -364,6 +364,14 @@ hdr_rssi_4k8_4db        RSSI of 4-byte frames at 4.8 kbaud and 4.0 to 4.5 dB
                         Es/N0
 hdr_adjacent_strong     Header fields of the frames delivered beside a 9.6
                         kbaud data neighbour 10 dB above, at 10 dB Eb/N0
+hdr_neighbour_4byte     Header fields of 4-byte frames without offsets beside
+                        a 9.6 kbaud data neighbour 10 dB above, 12.5 kHz away
+                        on alternate sides, at 10 dB Eb/N0 and -35 to -20
+                        dBFS, each frame after 16 to 200 symbols of noise
+hdr_neighbour_offsets   The same with 32-byte frames whose carrier lies 350 to
+                        700 Hz towards the neighbour, the neighbour's carrier
+                        as far towards the burst from its own channel centre,
+                        and clock offsets within 100 ppm
 context_total           Context bits per channel of both tops at 128 channels,
                         read from the elaborated design, against 1,768 and
                         3,783 bits

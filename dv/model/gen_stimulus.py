@@ -40,6 +40,7 @@ import channel
 import scenarios_acq
 import scenarios_estimate
 import scenarios_header_bounds
+import scenarios_header_neighbour
 import scenarios_impulse_header
 import scenarios_meta
 import scenarios_reacq
@@ -392,6 +393,7 @@ for _x in (4, 6, 7, 8, 10):
 SCENARIOS.update(scenarios_acq.scenarios(sys.modules[__name__]))
 SCENARIOS.update(scenarios_estimate.scenarios(sys.modules[__name__]))
 SCENARIOS.update(scenarios_header_bounds.scenarios(sys.modules[__name__]))
+SCENARIOS.update(scenarios_header_neighbour.scenarios(sys.modules[__name__]))
 SCENARIOS.update(scenarios_impulse_header.scenarios(sys.modules[__name__]))
 SCENARIOS.update(scenarios_meta.scenarios(sys.modules[__name__]))
 SCENARIOS.update(scenarios_reacq.scenarios(sys.modules[__name__]))
