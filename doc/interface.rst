@@ -274,19 +274,22 @@ for every delivered frame that meets the conditions of its row, at every
 rate, with carrier offsets up to 2.4 kHz and clock offsets up to 100 ppm in
 either direction and white Gaussian noise at the input. They also hold with
 impulses that the receiver blanks and with neighbours up to 10 dB above the
-burst in the adjacent channels. An impulse is blanked when its power exceeds
-16 times the receiver's power estimate of the channel, whole if it lasts up
-to 8 beats (0.21 ms) while the channel searches for a burst, and whatever
-its length from sync found to the end of the frame. Unless the row says
-otherwise, Ps is from -50 to -10 dBFS. Pband is the input noise power within
-the occupied band, and Eb/N0 equals Es/N0 for BPSK. A field with no row for
-the conditions of a frame is not specified for that frame.
+burst in the adjacent channels whose carrier lies 11 kHz or more from the
+burst's carrier. An impulse is blanked when its power exceeds 16 times the
+receiver's power estimate of the channel, whole if it lasts up to 8 beats
+(0.21 ms) while the channel searches for a burst, and whatever its length
+from sync found to the end of the frame. Unless the row says otherwise, Ps
+is from -50 to -10 dBFS. Pband is the input noise power within the occupied
+band, and Eb/N0 equals Es/N0 for BPSK. A field with no row for the
+conditions of a frame is not specified for that frame.
 
 =========  ===================================  ==============================
 Field      Conditions                           Bound
 =========  ===================================  ==============================
-RSSI       Es/N0 4 dB or more                   10 log10(Ps + Pband) in dBFS,
+RSSI       Es/N0 10 dB or more                  10 log10(Ps + Pband) in dBFS,
                                                 +-2 dB
+RSSI       Es/N0 from 4 to 10 dB                10 log10(Ps + Pband) in dBFS,
+                                                +-3 dB
 RSSI       Ps above -10 dBFS, clipped input     -12 dBFS or more
            included
 FREQ       Eb/N0 10 dB or more                  +-0.02 Rs (192, 96 and 48 Hz
@@ -294,7 +297,7 @@ FREQ       Eb/N0 10 dB or more                  +-0.02 Rs (192, 96 and 48 Hz
 FREQ       Eb/N0 from 4 to 10 dB                +-0.04 Rs
 SNR        Es/N0 from 4 to 20 dB, LENGTH as     +-2 dB
            delivered 16 or more
-SNR        Es/N0 from 4 to 20 dB, LENGTH as     +-3 dB
+SNR        Es/N0 from 4 to 20 dB, LENGTH as     -5 to +3 dB
            delivered 0 to 15
 SNR        Es/N0 above 20 dB, noise-free input  18 dB or more
            included
@@ -623,7 +626,8 @@ receives no more beats stays pending.
 9.3 Squelch, busy and frame start
 ---------------------------------
 
-The squelch of a channel follows its RSSI, the mean power within the
+The squelch of a channel follows its RSSI at 4.8 and 2.4 kbaud, and at 9.6
+kbaud the reading of the next paragraph. RSSI is the mean power within the
 occupied band of section 6.4 (1.25 Rs), signal and noise alike, referred to
 the input in dBFS. The power is averaged with a time constant of 16 symbols
 and the gain of the AGC with one of 8 symbols. Both averages start again
@@ -631,10 +635,10 @@ when the channel is cleared or enabled, so on a constant input RSSI reads
 about 10 log10(1 - (63/64)^n) dB below its final value n samples (at 4 sps)
 after the first sample that the AGC passes, which is 4 dB below after 8
 symbols and 2 dB below after 16. RSSI is given in 1 dB units and saturates
-at -128 and 127. The squelch opens at a
-4-sps sample whose RSSI is -SQ_LEVEL or more and closes at one whose RSSI is
--SQ_LEVEL - 3 or less. ``STATUS.RSSI`` and ``STATUS.SQ_OPEN`` show both at
-the last symbol, and the header RSSI is the RSSI at sync found.
+at -128 and 127. The squelch opens at a 4-sps sample whose reading is
+-SQ_LEVEL or more and closes at one whose reading is -SQ_LEVEL - 3 or less.
+``STATUS.RSSI`` and ``STATUS.SQ_OPEN`` show RSSI and the squelch at the last
+symbol, and the header RSSI is the RSSI at sync found.
 
 At 9.6 kbaud the squelch is decided on the same power taken behind the
 shorter band limit of the carrier estimator, a reading that no register
@@ -688,7 +692,7 @@ symbol rate).
 Disturbance                          Outcome
 ===================================  =========================================
 Frequency step of 0.03 Rs or more,   SLIP, within 4 symbols of the slip at
-held to the end of the frame         0.03 Rs and within 23 symbols at 0.05
+held to the end of the frame         0.03 Rs and within 32 symbols at 0.05
                                      and 0.08 Rs
 Frequency pulse of two turns over    SLIP
 48 symbols (400 Hz at 9.6 kbaud)
