@@ -1532,8 +1532,8 @@ the carrier, so the test rarely sees one, and it catches a sudden jump of
 the loop phase instead.
 
 The synchronizer aborts the frame on a slip and reacquires. The detection
-covers the disturbances listed below, measured in the model at 10 dB Eb/N0
-(section 10.6).
+covers the disturbances listed below, as measured on the model at 10 dB
+Eb/N0 by ``make slip-model`` (section 10.6).
 
 ==================================  ==========================================
 Disturbance inside the frame        Outcome
