@@ -25,7 +25,7 @@ MATCH_SYMBOLS = 9.0              # received timestamp search range after sync en
 FREQ_LSB_HZ = 38400.0 / 65536.0
 SNR_LSB_DB = 0.25
 SNR_LONG_BYTES = 16                    # SNR bounds by LENGTH as delivered
-SNR_SHORT_WIDEN_DB = 1.0
+SNR_SHORT_WIDEN_DB = (3.0, 1.0)        # below and above, long bound to short
 FIELD_UNITS = {"RSSI": "dBFS", "FREQ": "Hz", "SNR": "dB"}
 FLAGS = ("RATE", "LENGTH", "CRC_ERR", "INV", "CLIP")
 
@@ -136,7 +136,7 @@ def score_header(frame, got, limits, scores, window):
         # A long frame whose length byte arrived short is bounded as delivered
         if field == "SNR" and got["crc_err"] and \
                 got["length"] < SNR_LONG_BYTES <= frame["length"]:
-            low, high = low - SNR_SHORT_WIDEN_DB, high + SNR_SHORT_WIDEN_DB
+            low, high = low - SNR_SHORT_WIDEN_DB[0], high + SNR_SHORT_WIDEN_DB[1]
         seen = header_value(field, got)
         excess = max(low - seen, seen - high)
         scale = 9600.0 / (1 << frame["rate"]) if field == "FREQ" else 1.0

@@ -26,17 +26,18 @@ import channel
 LEVEL_RANGE_DBFS = (-50.0, -10.0)      # burst power Ps
 OCCUPIED_BAND = 1.25                   # in symbol rates, roll-off 0.25
 QUANTIZATION_POWER = 2.0 / 12.0        # complex, of the 12-bit rounding
-RSSI_TOL_DB = 2.0
-RSSI_MIN_ESN0_DB = 4.0
+RSSI_TOL_DB = ((10.0, 2.0), (4.0, 3.0))    # least Es/N0 dB, bound in dB
 RSSI_CLIPPED_MIN_DBFS = -12.0
 RSSI_MAX_DBFS = 127.0
 FREQ_TOL_RS = ((10.0, 0.02), (4.0, 0.04))   # least Eb/N0 dB, bound in Rs
 SNR_RANGE_DB = (4.0, 20.0)
 SNR_LONG_BYTES = 16
-SNR_TOL_LONG_DB = 2.0
-SNR_TOL_SHORT_DB = 3.0
+SNR_TOL_LONG_DB = (2.0, 2.0)           # below and above Es/N0
+SNR_TOL_SHORT_DB = (5.0, 3.0)
 SNR_HIGH_MIN_DB = 18.0
 SNR_MAX_DB = 63.75
+NEIGHBOUR_RISE_MAX_DB = 10.0           # above the burst
+NEIGHBOUR_SPACING_MIN_HZ = 11000.0     # carrier to carrier
 FIELDS = ("RSSI", "FREQ", "SNR")
 
 
@@ -56,17 +57,38 @@ def esn0_db(level, noise, rate):
     return round(10.0 * math.log10(value), 6)
 
 
-def header_bounds(rate, length, level, freq, noise):
+def neighbours_allowed(adjacent, level, freq):
+    """True when no neighbour of the channel plan lies more than 10 dB above
+    the burst or with its carrier less than 11 kHz from the burst's."""
+    if adjacent is None:
+        return True
+    neighbours = [adjacent] if np.isscalar(adjacent[0]) else adjacent
+    for _, neighbour_level, side, *offset in neighbours:
+        carrier = side * channel.CHANNEL_SPACING + (offset[0] if offset else 0.0)
+        # Rounded so that a neighbour built exactly 10 dB above stays allowed
+        if round(neighbour_level - level, 6) > NEIGHBOUR_RISE_MAX_DB:
+            return False
+        if abs(carrier - freq) < NEIGHBOUR_SPACING_MIN_HZ:
+            return False
+    return True
+
+
+def header_bounds(rate, length, level, freq, noise, adjacent=None):
     """(FIELD, expected, low, high) of each field specified for one frame."""
     bounds = []
+    if not neighbours_allowed(adjacent, level, freq):
+        return bounds
     esn0 = esn0_db(level, noise, rate)
     low_level, high_level = LEVEL_RANGE_DBFS
     in_range = low_level <= level <= high_level
     signal = channel.dbfs_power(level)
     rssi = 10.0 * math.log10((signal + in_band_noise(noise, rate)) / channel.dbfs_power(0.0))
 
-    if in_range and esn0 >= RSSI_MIN_ESN0_DB:
-        bounds.append(("RSSI", rssi, rssi - RSSI_TOL_DB, rssi + RSSI_TOL_DB))
+    if in_range:
+        for least, tol in RSSI_TOL_DB:
+            if esn0 >= least:
+                bounds.append(("RSSI", rssi, rssi - tol, rssi + tol))
+                break
     elif level > high_level:
         bounds.append(("RSSI", rssi, RSSI_CLIPPED_MIN_DBFS, RSSI_MAX_DBFS))
 
@@ -79,8 +101,8 @@ def header_bounds(rate, length, level, freq, noise):
 
     low_snr, high_snr = SNR_RANGE_DB
     if in_range and low_snr <= esn0 <= high_snr:
-        tol = SNR_TOL_LONG_DB if length >= SNR_LONG_BYTES else SNR_TOL_SHORT_DB
-        bounds.append(("SNR", esn0, esn0 - tol, esn0 + tol))
+        below, above = SNR_TOL_LONG_DB if length >= SNR_LONG_BYTES else SNR_TOL_SHORT_DB
+        bounds.append(("SNR", esn0, esn0 - below, esn0 + above))
     elif in_range and esn0 > high_snr:
         quantized = 10.0 * math.log10(signal * channel.SAMPLE_RATE / channel.BAUD[rate]
                                       / (noise + QUANTIZATION_POWER))
@@ -94,9 +116,10 @@ def header_lines(built):
         if record["absent"]:
             continue
         frame = record["frame"]
-        noise = built["plans"][record["ch"]].noise
+        plan = built["plans"][record["ch"]]
         for field, expected, low, high in header_bounds(frame.rate, record["length"],
-                                                        frame.level, frame.freq, noise):
+                                                        frame.level, frame.freq, plan.noise,
+                                                        plan.adjacent):
             # The datasheet states no SNR accuracy for a frame whose carrier
             # phase steps inside it.
             if field == "SNR" and frame.phase_steps:

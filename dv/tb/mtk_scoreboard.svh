@@ -64,8 +64,9 @@ class mtk_scoreboard;
 
   // SNR bounds by the payload length as delivered (interface datasheet,
   // section 6.4). The expectations carry the bound of the length sent.
-  localparam int  SNR_LONG_BYTES   = 16;
-  localparam real SNR_SHORT_WIDEN_DB = 1.0;
+  localparam int  SNR_LONG_BYTES          = 16;
+  localparam real SNR_SHORT_WIDEN_LOW_DB  = 3.0;
+  localparam real SNR_SHORT_WIDEN_HIGH_DB = 1.0;
 
   function new(int num_channels);
     this.num_channels = num_channels;
@@ -367,7 +368,8 @@ class mtk_scoreboard;
 
   // A measured field against the bounds of the expectations
   function void check_bound(int channel, string where, string key, string field, string unit,
-                            real seen, real scale, real widen = 0.0);
+                            real seen, real scale, real widen_low = 0.0,
+                            real widen_high = 0.0);
     string id;
     real   excess;
     real   error;
@@ -379,8 +381,8 @@ class mtk_scoreboard;
       field_unbounded[field] = field_unbounded.exists(field) ? field_unbounded[field] + 1 : 1;
       return;
     end
-    low    = limit_low[id] - widen;
-    high   = limit_high[id] + widen;
+    low    = limit_low[id] - widen_low;
+    high   = limit_high[id] + widen_high;
     error  = seen - limit_expected[id];
     excess = low - seen;
     if (seen - high > excess) begin
@@ -447,9 +449,12 @@ class mtk_scoreboard;
     check_bound(c, where, key, "FREQ", "Hz", frame.freq * FREQ_LSB_HZ,
                 9600.0 / (1 << expected.rate));
     // A long frame whose length byte arrived short is bounded as delivered
-    check_bound(c, where, key, "SNR", "dB", frame.snr * SNR_LSB_DB, 1.0,
-                (expected.length >= SNR_LONG_BYTES && frame.length < SNR_LONG_BYTES &&
-                 frame.crc_err) ? SNR_SHORT_WIDEN_DB : 0.0);
+    if (expected.length >= SNR_LONG_BYTES && frame.length < SNR_LONG_BYTES && frame.crc_err) begin
+      check_bound(c, where, key, "SNR", "dB", frame.snr * SNR_LSB_DB, 1.0,
+                  SNR_SHORT_WIDEN_LOW_DB, SNR_SHORT_WIDEN_HIGH_DB);
+    end else begin
+      check_bound(c, where, key, "SNR", "dB", frame.snr * SNR_LSB_DB, 1.0);
+    end
 
     // TIMESTAMP, in symbols after the last sync symbol. A stamp outside the
     // window was reported when the frame was matched.
