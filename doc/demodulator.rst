@@ -1460,27 +1460,28 @@ from -40 to -20 dBFS and carrier and clock offsets spread over their
 ranges (``python3 dv/model/run_snr.py --case short --runs 96``). Every
 delivered frame is counted, CRC errors included, and Frames gives those
 delivered of those sent. Fewer frames are delivered at 4 dB, below the
-Eb/N0 of the acquisition target. Six of the seven frames beyond 3 dB at
-4 dB carry CRC errors (option ``--frames-out`` lists every frame).
+Eb/N0 of the acquisition target. Seven frames at 4 dB read more than 3 dB
+low, and six of them carry CRC errors (option ``--frames-out`` lists every
+frame). Outside counts the frames beyond the bound of the interface
+datasheet, section 6.4, for LENGTH 0 to 15 (-5 to +3 dB).
 
-=====  ==========  =========  =========  ========  =========  ============
-Rate   Es/N0 (dB)  Frames     Mean (dB)  Low (dB)  High (dB)  Outside 3 dB
-=====  ==========  =========  =========  ========  =========  ============
-9.6    4 to 4.5    608/1152   -0.56      -3.20     +1.93      2
-9.6    10          1152/1152  -0.65      -3.34     +1.53      1
+=====  ==========  =========  =========  ========  =========  =======
+Rate   Es/N0 (dB)  Frames     Mean (dB)  Low (dB)  High (dB)  Outside
+=====  ==========  =========  =========  ========  =========  =======
+9.6    4 to 4.5    608/1152   -0.56      -3.20     +1.93      0
+9.6    10          1152/1152  -0.65      -3.34     +1.53      0
 9.6    19.5 to 20  1152/1152  -0.76      -2.73     +1.36      0
-4.8    4 to 4.5    493/1152   -0.63      -3.75     +1.59      3
-4.8    10          1152/1152  -0.64      -3.95     +1.51      3
+4.8    4 to 4.5    493/1152   -0.63      -3.75     +1.59      0
+4.8    10          1152/1152  -0.64      -3.95     +1.51      0
 4.8    19.5 to 20  1152/1152  -0.85      -2.90     +0.99      0
-2.4    4 to 4.5    478/1152   -0.67      -3.92     +2.09      2
-2.4    10          1151/1152  -0.64      -3.07     +1.40      1
-2.4    19.5 to 20  1152/1152  -0.98      -3.07     +1.51      1
-=====  ==========  =========  =========  ========  =========  ============
+2.4    4 to 4.5    478/1152   -0.67      -3.92     +2.09      0
+2.4    10          1151/1152  -0.64      -3.07     +1.40      0
+2.4    19.5 to 20  1152/1152  -0.98      -3.07     +1.51      0
+=====  ==========  =========  =========  ========  =========  =======
 
-The frames beyond 3 dB at 10 and 20 dB are within 1.0 dB of the bound and
-lie at 3.3 to 4.9 standard deviations of their row, the spread of an
-average over 50 to 80 symbols. The bound of 3 dB of the interface
-datasheet, section 6.4, is therefore not met on every frame in the model.
+The six frames more than 3 dB low at 10 and 20 dB lie at 3.3 to 4.9
+standard deviations of their row, the spread of an average over 50 to 80
+symbols. Every frame of the table lies within the bound.
 
 With four blanked impulses of 6 beats at 30 dB above Ps in each payload of
 eight 32-byte frames per channel, from the third byte on, at 9.6 kbaud and

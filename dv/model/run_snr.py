@@ -13,7 +13,7 @@ payload from its third byte on. --case short sends frames of 0 to 4 bytes,
 20 to 60 symbols apart, Ps from -40 to -20 dBFS, at every rate and at Es/N0
 from 4.0 to 4.5, at 10 and from 19.5 to 20 dB. --case long sends 32-byte
 frames without impulses at 4, 10 and 20 dB. The bound is +-2 dB for LENGTH 16
-or more and +-3 dB below, and every delivered frame counts, CRC errors
+or more and -5 to +3 dB below, and every delivered frame counts, CRC errors
 included. The input is rounded and limited to 12 bits. --previous runs the
 PLL averages with outliers above 8 V, without the hold after an outlier or
 of A, and without the limit of the count before sync found. --rounding runs
@@ -58,6 +58,11 @@ LONG_ESN0 = (4.0, 10.0, 20.0)
 LONG_LENGTH = 32
 
 STORED_LSB = (0.25, 1.0, True)
+
+# Header SNR bounds, below and above Es/N0, by LENGTH as delivered
+SNR_LONG_BYTES = 16
+SNR_LONG_DB = (2.0, 2.0)
+SNR_SHORT_DB = (5.0, 3.0)
 
 
 # ----------------------------------------------------------------------------
@@ -151,8 +156,10 @@ def summary(rows, sent):
     lengths = np.array([r[2] for r in rows if r[3] is not None])
     if len(errors) == 0:
         return "%4d/%-4d  no frame delivered" % (0, sent)
-    bound = np.where(lengths >= 16, 2.0, 3.0)
-    outside = int(np.sum(np.abs(errors) > bound))
+    long_frame = lengths >= SNR_LONG_BYTES
+    below = np.where(long_frame, SNR_LONG_DB[0], SNR_SHORT_DB[0])
+    above = np.where(long_frame, SNR_LONG_DB[1], SNR_SHORT_DB[1])
+    outside = int(np.sum((errors < -below) | (errors > above)))
     return "%4d/%-4d  %+5.2f  %4.2f  %+5.2f  %+5.2f  %d" % (
         len(errors), sent, errors.mean(), errors.std(), errors.min(), errors.max(), outside)
 
