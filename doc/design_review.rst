@@ -700,9 +700,11 @@ term within 1.25 Rs, and the squelch's 3 dB hysteresis. Models are those of
        few frames in several hundred, lies outside the datasheet's 2 dB
        bound in the algorithm document's own measurements.
      - medium
-     - None yet. Listed in the known issues.
-     - ``top/adjacent_strong``, ``top/awgn_ebn0_4``, ``top/awgn_ebn0_6``
-       (listed)
+     - The datasheet, section 6.4, bounds RSSI to +-2 dB from 10 dB Es/N0
+       and to +-3 dB from 4 to 10 dB. The model's figures and every frame
+       that the tests below deliver lie within these bounds.
+     - ``top/adjacent_strong``, ``top/awgn_ebn0_4``, ``top/awgn_ebn0_6``,
+       ``top/hdr_rssi_4k8_4db``
    * - 45
      - With the Mintaka-DS averages (leak 2^-8 and 2^-10) the gain
        average A and the power B need 19 and 30 bits, more than the widths
@@ -807,7 +809,9 @@ and the FLL slope of the new pair on random data and on the preamble.
      - None. The new pair removes the neighbour from the FLL at small
        relative offsets only. Bounding the FLL's correction after the
        estimate needs a field the context has no room for. Listed in the
-       known issues.
+       known issues. At 1 kHz each way the neighbour's carrier lies 10.5 kHz
+       from the burst's, where the datasheet, section 6.4, gives no header
+       bound.
      - None, listed
    * - 53
      - The adjacent-channel figures of section 10.4 and the short-frame SNR
