@@ -42,6 +42,7 @@ import scenarios_estimate
 import scenarios_header_bounds
 import scenarios_impulse_header
 import scenarios_meta
+import scenarios_neighbour_probe
 import scenarios_reacq
 
 SLOT_CYCLES = 16
@@ -394,6 +395,7 @@ SCENARIOS.update(scenarios_estimate.scenarios(sys.modules[__name__]))
 SCENARIOS.update(scenarios_header_bounds.scenarios(sys.modules[__name__]))
 SCENARIOS.update(scenarios_impulse_header.scenarios(sys.modules[__name__]))
 SCENARIOS.update(scenarios_meta.scenarios(sys.modules[__name__]))
+SCENARIOS.update(scenarios_neighbour_probe.scenarios(sys.modules[__name__]))
 SCENARIOS.update(scenarios_reacq.scenarios(sys.modules[__name__]))
 
 
