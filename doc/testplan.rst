@@ -369,6 +369,36 @@ context_total           Context bits per channel of both tops at 128 channels,
                         3,783 bits
 ======================  =======================================================
 
+The tests below rerun channels of the neighbour surveys, one survey for each
+pair of burst rate and neighbour rate, with the survey's seed. A survey
+sends frames of 4 and 32 bytes at 10 and 5 dB Es/N0 and -35 to -20 dBFS
+beside a random-data neighbour 10 dB above the burst in the adjacent
+channel, above the channel on some channels and below it on others. Both
+carriers sit at their channel centres, or each lies 750 Hz towards the
+other (11 kHz apart), or the burst draws its carrier and clock offsets over
+the range that keeps the two carriers 11 kHz or more apart. Every header
+field of every delivered frame on those channels is checked.
+``dv/model/run_neighbour_probe.py`` scores a survey case by case, on the
+model with the neighbour or without it, or from the simulator's results.
+
+=========================  ====================================================
+Test                       Requirement or corner case
+=========================  ====================================================
+hdr_nb_4k8_by_9k6_centred  4.8 kbaud frames beside a 9.6 kbaud neighbour, both
+                           carriers at their channel centres, 4 and 32 bytes
+                           at 10 and 5 dB Es/N0
+hdr_nb_4k8_by_9k6_towards  The same with the carriers 750 Hz towards each
+                           other, 4 and 32 bytes at 10 dB and 4 bytes at 5 dB
+hdr_nb_4k8_by_9k6_random   The same with the burst's offsets drawn, 4 bytes at
+                           10 dB
+hdr_nb_4k8_by_4k8_towards  A 4-byte 4.8 kbaud frame at 5 dB beside a 4.8 kbaud
+                           neighbour, the carriers towards each other
+hdr_nb_2k4_by_9k6_towards  The same at 2.4 kbaud beside a 9.6 kbaud neighbour
+hdr_nb_9k6_by_4k8          32-byte 9.6 kbaud frames at 10 dB beside a 4.8
+                           kbaud neighbour above and below, the carriers
+                           towards each other or the burst's offsets drawn
+=========================  ====================================================
+
 The acquisition tests send 400 bursts with 4-byte payloads at 10 dB Eb/N0,
 four on each of 100 channels, so at most 4 may be lost. Each burst follows
 16 to 200 symbols of noise and has its own random level (-35 to -20 dBFS),
