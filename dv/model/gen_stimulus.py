@@ -43,6 +43,7 @@ import scenarios_header_bounds
 import scenarios_header_neighbour
 import scenarios_impulse_header
 import scenarios_meta
+import scenarios_neighbour_probe
 import scenarios_reacq
 
 SLOT_CYCLES = 16
@@ -396,6 +397,7 @@ SCENARIOS.update(scenarios_header_bounds.scenarios(sys.modules[__name__]))
 SCENARIOS.update(scenarios_header_neighbour.scenarios(sys.modules[__name__]))
 SCENARIOS.update(scenarios_impulse_header.scenarios(sys.modules[__name__]))
 SCENARIOS.update(scenarios_meta.scenarios(sys.modules[__name__]))
+SCENARIOS.update(scenarios_neighbour_probe.scenarios(sys.modules[__name__]))
 SCENARIOS.update(scenarios_reacq.scenarios(sys.modules[__name__]))
 
 
