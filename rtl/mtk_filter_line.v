@@ -255,53 +255,59 @@ module mtk_filter_line #(
   assign lag16     = band_out[3];
 
   // ==========================================================================
-  // Band limit of the burst detector's RSSI at 9.6 kbaud
+  // Band limit of the burst detector's RSSI
   // ==========================================================================
-  // Taps of w[0..30], index 0 the newest
-  function signed [7:0] burst_coeff;
+  // Taps as printed by rtl/gen/gen_burst_taps.py. Tap k < 16 weights the
+  // pair w[k], w[32 - k] and tap 16 the centre w[16].
+  localparam BURST_PAIRS = 16;
+  localparam BURST_COEFF_W = 8;
+
+  function signed [BURST_COEFF_W-1:0] burst_coeff;
     input integer tap;
     begin
       case (tap)
-        0:       burst_coeff = -8'sd3;
-        1:       burst_coeff = -8'sd7;
-        2:       burst_coeff = -8'sd2;
-        3:       burst_coeff = 8'sd22;
-        4:       burst_coeff = 8'sd60;
-        5:       burst_coeff = 8'sd89;
-        6:       burst_coeff = 8'sd86;
-        7:       burst_coeff = 8'sd45;
-        8:       burst_coeff = -8'sd6;
-        9:       burst_coeff = -8'sd33;
-        10:      burst_coeff = -8'sd22;
-        11:      burst_coeff = 8'sd8;
-        12:      burst_coeff = 8'sd25;
-        13:      burst_coeff = 8'sd14;
-        14:      burst_coeff = -8'sd9;
-        15:      burst_coeff = -8'sd19;
-        16:      burst_coeff = -8'sd8;
-        17:      burst_coeff = 8'sd9;
-        18:      burst_coeff = 8'sd14;
-        19:      burst_coeff = 8'sd4;
-        20:      burst_coeff = -8'sd8;
-        21:      burst_coeff = -8'sd10;
-        22:      burst_coeff = -8'sd1;
-        23:      burst_coeff = 8'sd6;
-        24:      burst_coeff = 8'sd6;
-        25:      burst_coeff = 8'sd0;
-        26:      burst_coeff = -8'sd4;
-        27:      burst_coeff = -8'sd3;
-        28:      burst_coeff = 8'sd0;
-        29:      burst_coeff = 8'sd2;
-        30:      burst_coeff = 8'sd1;
+        0:       burst_coeff = 8'sd1;
+        1:       burst_coeff = 8'sd1;
+        2:       burst_coeff = 8'sd1;
+        3:       burst_coeff = -8'sd2;
+        4:       burst_coeff = -8'sd3;
+        5:       burst_coeff = -8'sd3;
+        6:       burst_coeff = 8'sd1;
+        7:       burst_coeff = 8'sd6;
+        8:       burst_coeff = 8'sd7;
+        9:       burst_coeff = 8'sd2;
+        10:      burst_coeff = -8'sd8;
+        11:      burst_coeff = -8'sd15;
+        12:      burst_coeff = -8'sd10;
+        13:      burst_coeff = 8'sd9;
+        14:      burst_coeff = 8'sd38;
+        15:      burst_coeff = 8'sd65;
+        16:      burst_coeff = 8'sd76;
         default: burst_coeff = 8'sd0;
       endcase
     end
   endfunction
 
-  // Low-delay fit over w[0..30], sum 256 (w[31] and w[32] take zero). The
-  // taps are summed in three groups at stage 2, from the held samples of row
-  // A and the sample (group a) and from row B (groups b and c), and the
-  // groups are added, rounded and saturated at stage 3.
+  // Sum of the 33 taps, or of their magnitudes
+  function integer burst_sum;
+    input integer magnitude;
+    integer tap;
+    integer coeff;
+    reg [BURST_COEFF_W-1:0] value;
+    begin
+      burst_sum = 0;
+      for (tap = 0; tap <= BURST_PAIRS; tap = tap + 1) begin
+        value = burst_coeff(tap);
+        coeff = $signed({{(32 - BURST_COEFF_W) {value[BURST_COEFF_W-1]}}, value});
+        if (magnitude != 0 && coeff < 0) coeff = -coeff;
+        burst_sum = burst_sum + ((tap < BURST_PAIRS) ? 2 * coeff : coeff);
+      end
+    end
+  endfunction
+
+  // The pairs are those of the matched filter. The outer eight are summed
+  // at stage 2, the inner eight and the centre at stage 3 together with the
+  // outer group, the half and the saturation, so b leaves at stage 4.
   reg stage4_reg;
 
   always @(posedge clk) begin
@@ -314,63 +320,44 @@ module mtk_filter_line #(
 
   generate
     if (BURST_BAND != 0) begin : g_burst
-      localparam BURST_TAPS = 31;
-      localparam PRODUCT_W = 20;
-      localparam GROUP_W = 20;
-      localparam SCALED_W = GROUP_W - 8;
-
-      // Samples of the taps at stage 2: w[0..8] and w[25..30] held, w[9..24]
-      // on the read port
-      wire [SAMPLE_W-1:0] burst_window[0:BURST_TAPS-1];
-
-      assign burst_window[0] = input_reg;
-
-      for (k = 0; k < 8; k = k + 1) begin : g_burst_near
-        assign burst_window[1+k] = row_a_reg[k*SAMPLE_W+:SAMPLE_W];
-      end
-
-      for (k = 0; k < ROW_SAMPLES; k = k + 1) begin : g_burst_row_b
-        assign burst_window[9+k] = row_data[k*SAMPLE_W+:SAMPLE_W];
-      end
-
-      for (k = 0; k < 6; k = k + 1) begin : g_burst_far
-        assign burst_window[25+k] = row_a_reg[(8+k)*SAMPLE_W+:SAMPLE_W];
-      end
+      localparam BURST_GAIN = burst_sum(0);
+      localparam BURST_SHIFT = $clog2(BURST_GAIN);
+      localparam BURST_HALF = BURST_GAIN / 2;
+      localparam BURST_BOUND = burst_sum(1) << (LINE_W - 1);
+      localparam TOTAL_W = $clog2(BURST_BOUND + BURST_HALF + 1) + 1;
+      localparam SCALED_W = TOTAL_W - BURST_SHIFT;
+      localparam signed [TOTAL_W-1:0] HALF = BURST_HALF[TOTAL_W-1:0];
+      localparam signed [SCALED_W-1:0] HIGH = (1 << (LINE_W - 1)) - 1;
+      localparam signed [SCALED_W-1:0] LOW = -HIGH;
 
       for (c = 0; c < 2; c = c + 1) begin : g_burst_component
-        localparam signed [SCALED_W-1:0] HIGH = 12'sd511;
-        localparam signed [SCALED_W-1:0] LOW = -12'sd511;
+        wire signed [TOTAL_W-1:0] product[0:BURST_PAIRS];
 
-        wire signed [PRODUCT_W-1:0] product[0:BURST_TAPS-1];
-
-        for (t = 0; t < BURST_TAPS; t = t + 1) begin : g_product
-          localparam signed [7:0] COEFF = burst_coeff(t);
-          wire signed [LINE_W-1:0] value = burst_window[t][c*LINE_W+:LINE_W];
-          assign product[t] = value * COEFF;
+        for (t = 0; t <= BURST_PAIRS; t = t + 1) begin : g_product
+          localparam signed [BURST_COEFF_W-1:0] COEFF = burst_coeff(t);
+          wire signed [PRE_W-1:0] pair = (c == 0) ? operands_i[t*PRE_W+:PRE_W] :
+              operands_q[t*PRE_W+:PRE_W];
+          assign product[t] = pair * COEFF;
         end
 
-        // Group a: w[0..8] and w[25..30], group b: w[9..16], group c: w[17..24]
-        reg signed [GROUP_W-1:0] group_a_reg;
-        reg signed [GROUP_W-1:0] group_b_reg;
-        reg signed [GROUP_W-1:0] group_c_reg;
+        // Outer pairs 0-7, registered at stage 2
+        reg signed [TOTAL_W-1:0] outer_reg;
 
         always @(posedge clk) begin
           if (stage2_reg) begin
-            group_a_reg <= product[0] + product[1] + product[2] + product[3] + product[4] +
-                product[5] + product[6] + product[7] + product[8] + product[25] +
-                product[26] + product[27] + product[28] + product[29] + product[30];
-            group_b_reg <= product[9] + product[10] + product[11] + product[12] + product[13] +
-                product[14] + product[15] + product[16];
-            group_c_reg <= product[17] + product[18] + product[19] + product[20] + product[21] +
-                product[22] + product[23] + product[24];
+            outer_reg <= product[0] + product[1] + product[2] + product[3] + product[4] +
+                product[5] + product[6] + product[7];
           end
         end
 
-        // Sum plus half, shifted by 8 and saturated to -511 to 511. The
-        // fraction bits and the sign of the limited value go unused.
+        // Inner pairs 8-15, the centre and the half, shifted and saturated to
+        // -511 to 511. The fraction bits and the sign of the limited value go
+        // unused.
         /* verilator lint_off UNUSEDSIGNAL */
-        wire signed [GROUP_W-1:0] total = group_a_reg + group_b_reg + group_c_reg + 20'sd128;
-        wire signed [SCALED_W-1:0] scaled = total[GROUP_W-1:8];
+        wire signed [TOTAL_W-1:0] total = outer_reg + product[8] + product[9] + product[10] +
+            product[11] + product[12] + product[13] + product[14] + product[15] + product[16] +
+            HALF;
+        wire signed [SCALED_W-1:0] scaled = total[TOTAL_W-1:BURST_SHIFT];
         wire signed [SCALED_W-1:0] limited = (scaled > HIGH) ? HIGH : (scaled < LOW) ? LOW : scaled;
         /* verilator lint_on UNUSEDSIGNAL */
         reg [LINE_W-1:0] burst_reg;

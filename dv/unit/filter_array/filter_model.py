@@ -17,8 +17,8 @@ samples z0, z1, z4 and z16 of the carrier estimator (section 4.4.1) are 20
 bits each, Q in the upper 10 bits: at 9.6 kbaud (RATE 0 in the tag) the
 nine-tap band limit over the line, otherwise x(n), x(n - 1), x(n - 4) and
 x(n - 16), with the line zero before a clear. b is the band limit of the
-burst detector's RSSI (section 3.4) over x(n) to x(n - 30), formed at every
-rate, in the same format.
+burst detector's RSSI (section 3.4), symmetric over x(n) to x(n - 32) with
+its centre at x(n - 16), formed at every rate, in the same format.
 """
 
 import argparse
@@ -48,8 +48,12 @@ SIDE_W = 27
 LAGS = (0, 1, 4, 16)
 BAND = (-3, -4, 4, 20, 30, 20, 4, -4, -3)
 BAND_LIMIT = 511
-BURST = (-3, -7, -2, 22, 60, 89, 86, 45, -6, -33, -22, 8, 25, 14, -9, -19, -8, 9, 14, 4, -8, -10,
-         -1, 6, 6, 0, -4, -3, 0, 2, 1)
+# Taps g(0) to g(16) of the RSSI band limit, g(32 - i) = g(i)
+BURST_HALF = (1, 1, 1, -2, -3, -3, 1, 6, 7, 2, -8, -15, -10, 9, 38, 65, 76)
+BURST = BURST_HALF + BURST_HALF[-2::-1]
+BURST_SUM = sum(BURST)
+BURST_SHIFT = BURST_SUM.bit_length() - 1
+assert len(BURST) == TAPS and BURST_SUM == 1 << BURST_SHIFT
 
 OUT_NAMES = ["mf", "na", "nb", "wa", "wb"]
 RESET_GAP = 0xFF
@@ -114,11 +118,11 @@ def band_limit(window, lag):
 
 
 def burst_limit(window):
-    """Band limit of the RSSI, sum 256, with half added and saturated."""
+    """Band limit of the RSSI, with half the tap sum added and saturated."""
     out = []
     for part in range(2):
         total = sum(h * window[k][part] for k, h in enumerate(BURST))
-        out.append(max(-BAND_LIMIT, min(BAND_LIMIT, (total + 128) >> 8)))
+        out.append(max(-BAND_LIMIT, min(BAND_LIMIT, (total + BURST_SUM // 2) >> BURST_SHIFT)))
     return tuple(out)
 
 
@@ -239,13 +243,14 @@ def scenario_recur(rng, num_channels):
         other = k % 2
         clear = k < 2 or k == 51
         writer.sample(other, clear, writer.random_value("gauss"), writer.random_value("gauss"), gap=16)
-    # Full-scale sign pattern of the narrow b filter, its largest output
-    taps = writer.model.taps["nb"]
+    # Full-scale sign patterns of the narrow b filter and of the RSSI band
+    # limit, their largest outputs
     lim = 1 << (LINE_W - 1)
-    pattern = [(lim - 1) if taps[j] > 0 else -lim for j in range(TAPS)][::-1]
-    writer.sample(channel, True, 0, 0, gap=16)
-    for value in pattern + [-v - 1 for v in pattern]:
-        writer.sample(channel, False, value, -value - 1, gap=16)
+    for taps in (writer.model.taps["nb"], BURST):
+        pattern = [(lim - 1) if taps[j] > 0 else -lim for j in range(TAPS)][::-1]
+        writer.sample(channel, True, 0, 0, gap=16)
+        for value in pattern + [-v - 1 for v in pattern]:
+            writer.sample(channel, False, value, -value - 1, gap=16)
     return writer
 
 
