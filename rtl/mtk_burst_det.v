@@ -4,14 +4,18 @@
 `include "mtk_defs.vh"
 
 module mtk_burst_det #(
-    parameter NUM_CHANNELS = 128,
-    parameter TAG_W        = `MTK_TAG_W,
-    parameter OFFSET_9K6   = 19444,
-    parameter OFFSET_BAND  = 19298,
-    parameter LEAK_SHIFT   = 6,
-    parameter GAIN_SHIFT   = 5,
-    parameter LAG          = 1,
-    parameter BAND         = 1
+    parameter NUM_CHANNELS    = 128,
+    parameter TAG_W           = `MTK_TAG_W,
+    parameter OFFSET_9K6      = 19444,
+    parameter OFFSET_BAND     = 19102,
+    parameter OFFSET_BAND_4K8 = 19049,
+    parameter OFFSET_BAND_2K4 = 19036,
+    parameter LEAK_SHIFT      = 6,
+    parameter GAIN_SHIFT      = 5,
+    parameter GAIN_LEAK_SHIFT = 6,
+    parameter GAIN_JUMP       = 3072,
+    parameter LAG             = 1,
+    parameter BAND            = 1
 ) (
     input  wire                     clk,
     input  wire                     rst_n,
@@ -86,10 +90,14 @@ module mtk_burst_det #(
   // The band average takes p / 64, 6 bits of the log less
   localparam BAND_SHIFT = 6;
   localparam BAND_AVG_W = 13 + LEAK_SHIFT;
-  localparam integer OFFSET_BAND_INT = OFFSET_BAND;
   localparam signed [SUM_W-1:0] BAND_SHIFT_COUNT = BAND_SHIFT;
-  localparam signed [SUM_W-1:0] OFFSET_BAND_LOG = OFFSET_BAND_INT[SUM_W-1:0] + FRACTION_LOG -
-      BAND_SHIFT_COUNT * LOG2_STEP;
+  localparam signed [SUM_W-1:0] BAND_SHIFT_LOG = FRACTION_LOG - BAND_SHIFT_COUNT * LOG2_STEP;
+  localparam integer OFFSET_BAND_INT = OFFSET_BAND;
+  localparam integer BAND_4K8_INT = OFFSET_BAND_4K8;
+  localparam integer BAND_2K4_INT = OFFSET_BAND_2K4;
+  localparam signed [SUM_W-1:0] OFFSET_BAND_LOG = OFFSET_BAND_INT[SUM_W-1:0] + BAND_SHIFT_LOG;
+  localparam signed [SUM_W-1:0] BAND_4K8_LOG = BAND_4K8_INT[SUM_W-1:0] + BAND_SHIFT_LOG;
+  localparam signed [SUM_W-1:0] BAND_2K4_LOG = BAND_2K4_INT[SUM_W-1:0] + BAND_SHIFT_LOG;
   localparam signed [SUM_W-1:0] HALF = 18'sd128;
   localparam signed [SUM_W-1:0] RSSI_MAX = 18'sd127;
   localparam signed [SUM_W-1:0] RSSI_MIN = -18'sd128;
@@ -378,23 +386,61 @@ module mtk_burst_det #(
     end
   end
 
-  // Gain average in 1/16 dB with GAIN_SHIFT fraction bits. It restarts from
-  // the sample's own gain whenever B is zero, a clear included, because the
-  // AGC blanks the first beats after a clear as a step and the gain of its
-  // empty P on those beats must not enter A.
+  // Gain average in 1/16 dB with GAIN_SHIFT fraction bits and a time
+  // constant of 2^GAIN_LEAK_SHIFT samples. It restarts from the sample's own
+  // gain whenever B is zero, a clear included, because the AGC blanks the
+  // first beats after a clear as a step and the gain of its empty P on those
+  // beats must not enter A. It also restarts when the gain lies more than
+  // GAIN_JUMP from A, because the step of the AGC at the start of a burst
+  // would otherwise stay in A until sync found.
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [SUM_W-1:0] gain_now_rounded = (gain_now_reg + 18'sd8) >>> 4;
   /* verilator lint_on UNUSEDSIGNAL */
   wire signed [GAIN_AVG_W-1:0] gain_now_wide = {
     {GAIN_SHIFT{gain_now_rounded[GAIN_W-1]}}, gain_now_rounded[GAIN_W-1:0]
   };
+  wire signed [GAIN_AVG_W-1:0] gain_restart = gain_now_wide <<< GAIN_SHIFT;
   wire avg_empty = (avg_reg == {AVG_W{1'b0}});
+
+  // Without a rounded step or a step restart (Mintaka-DS) the difference
+  // goes unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [GAIN_AVG_W:0] gain_difference = {gain_restart[GAIN_AVG_W-1], gain_restart} -
+      {gain_avg_reg[GAIN_AVG_W-1], gain_avg_reg};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [GAIN_AVG_W-1:0] gain_avg_step;
+  wire gain_jump;
+
+  // A leak longer than the fraction bits takes a rounded step. With equal
+  // ones g16 enters whole and A keeps the truncated leak (Mintaka-DS).
+  generate
+    if (GAIN_LEAK_SHIFT != GAIN_SHIFT) begin : g_gain_round
+      localparam signed [GAIN_AVG_W:0] GAIN_HALF = 1 << (GAIN_LEAK_SHIFT - 1);
+      // The step is far smaller than A, so its top bit goes unused
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [GAIN_AVG_W:0] gain_step = (gain_difference + GAIN_HALF) >>> GAIN_LEAK_SHIFT;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign gain_avg_step = gain_step[GAIN_AVG_W-1:0];
+    end else begin : g_gain_truncate
+      assign gain_avg_step = gain_now_wide - (gain_avg_reg >>> GAIN_SHIFT);
+    end
+
+    if (GAIN_JUMP != 0) begin : g_gain_jump
+      localparam signed [GAIN_AVG_W:0] GAIN_JUMP_HIGH = GAIN_JUMP;
+      localparam signed [GAIN_AVG_W:0] GAIN_JUMP_LOW = -GAIN_JUMP;
+
+      assign gain_jump = (gain_difference > GAIN_JUMP_HIGH) || (gain_difference < GAIN_JUMP_LOW);
+    end else begin : g_no_gain_jump
+      assign gain_jump = 1'b0;
+    end
+  endgenerate
+
   reg signed [GAIN_AVG_W-1:0] gain_avg_next_reg;
 
   always @(posedge clk) begin
     if (stage[2]) begin
-      gain_avg_next_reg <= avg_empty ? gain_now_wide <<< GAIN_SHIFT :
-          gain_avg_reg + gain_now_wide - (gain_avg_reg >>> GAIN_SHIFT);
+      gain_avg_next_reg <= (avg_empty || gain_jump) ? gain_restart : gain_avg_reg + gain_avg_step;
     end
   end
 
@@ -464,7 +510,7 @@ module mtk_burst_det #(
   wire sq_next = sq_reg ? (rssi_wide > close_level) : (rssi_wide >= open_level);
 
   // The RSSI that the squelch follows is kept for the checker alone, because
-  // the RSSI output at 9.6 kbaud is that of the band limit
+  // with BAND the RSSI output is that of the band limit
   /* verilator lint_off UNUSEDSIGNAL */
   reg [RSSI_W-1:0] rssi_reg;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -478,12 +524,11 @@ module mtk_burst_det #(
   end
 
   // ==========================================================================
-  // RSSI at 9.6 kbaud from the power behind the band limit
+  // RSSI from the power behind the band limit
   // ==========================================================================
-  // The squelch keeps following B, whose band limit is four samples shorter
-  // in delay on the preamble. A second average B2 of the same time constant
-  // takes p / 64 of the sharper band limit, and RSSI at 9.6 kbaud is read
-  // from it through the same gain average.
+  // The squelch keeps following B. A second average B2 of the same time
+  // constant takes p / 64 of the band limit b, and RSSI is read from it at
+  // every rate through the same gain average.
   wire [RSSI_W-1:0] rssi_select;
 
   generate
@@ -547,12 +592,28 @@ module mtk_burst_det #(
         end
       end
 
-      // Gain term with the offset of the band limit
+      // Gain term with the offset of the band limit at the rate
+      reg [`MTK_RATE_W-1:0] rate_reg;
+      reg signed [SUM_W-1:0] band_offset;
       reg signed [SUM_W-1:0] band_gain_term_reg;
 
       always @(posedge clk) begin
+        if (s_valid) begin
+          rate_reg <= s_tag[`MTK_TAG_RATE];
+        end
+      end
+
+      always @(*) begin
+        case (rate_reg)
+          `MTK_RATE_9K6: band_offset = OFFSET_BAND_LOG;
+          `MTK_RATE_4K8: band_offset = BAND_4K8_LOG;
+          default:       band_offset = BAND_2K4_LOG;
+        endcase
+      end
+
+      always @(posedge clk) begin
         if (stage[3]) begin
-          band_gain_term_reg <= gain_avg_whole[SUM_W-1:0] - OFFSET_BAND_LOG + HALF;
+          band_gain_term_reg <= gain_avg_whole[SUM_W-1:0] - band_offset + HALF;
         end
       end
 
@@ -595,7 +656,7 @@ module mtk_burst_det #(
                                           (band_whole < RSSI_MIN) ? RSSI_MIN : band_whole;
       /* verilator lint_on UNUSEDSIGNAL */
 
-      assign rssi_select = narrow_reg ? band_rssi[RSSI_W-1:0] : rssi_wide[RSSI_W-1:0];
+      assign rssi_select = band_rssi[RSSI_W-1:0];
       assign row_next = {band_avg_next_reg, gain_avg_next_reg, sq_next_reg, avg_next_reg};
     end else begin : g_no_band
       assign rssi_select = rssi_wide[RSSI_W-1:0];

@@ -387,6 +387,8 @@ module mtk_ds_top #(
       .OFFSET_9K6  (RSSI_OFFSET),
       .LEAK_SHIFT  (RSSI_LEAK_SHIFT),
       .GAIN_SHIFT  (RSSI_GAIN_SHIFT),
+      .GAIN_LEAK_SHIFT(RSSI_GAIN_SHIFT),
+      .GAIN_JUMP   (0),
       .LAG         (0),
       .BAND        (0)
   ) u_burst_det (

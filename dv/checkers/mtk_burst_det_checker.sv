@@ -10,6 +10,8 @@ module mtk_burst_det_checker #(
     parameter BAND_DELAY   = 4,
     parameter BAND         = 1,
     parameter WRITE_DELAY  = 10,
+    parameter GAIN_AVG_W   = 16,
+    parameter GAIN_JUMP    = 0,
     parameter TAG_W        = `MTK_TAG_W
 ) (
     input wire                     clk,
@@ -25,7 +27,12 @@ module mtk_burst_det_checker #(
     input wire                     m_sq,
     input wire [  `MTK_RSSI_W-1:0] sq_rssi,
     input wire                     bank_rd_en,
-    input wire                     bank_wr_en
+    input wire                     bank_wr_en,
+    input wire                     gain_update,
+    input wire                     avg_empty,
+    input wire [   GAIN_AVG_W-1:0] gain_avg,
+    input wire [   GAIN_AVG_W-1:0] gain_target,
+    input wire [   GAIN_AVG_W-1:0] gain_next
 );
 
   localparam SLOT_LIMIT = 15;
@@ -158,6 +165,34 @@ module mtk_burst_det_checker #(
                    rssi < open_level |-> m_sq == previous_sq)
   else $error("mtk_burst_det: squelch changed inside the hysteresis at %0t", $time);
 
+  // A moves towards the sample's gain and never past it, and takes it on a
+  // restart, when B is zero or the gain lies more than GAIN_JUMP from A. A
+  // row that B left empty may hold no A at all, as after a clear.
+  wire signed [GAIN_AVG_W:0] old_gain = $signed(gain_avg);
+  wire signed [GAIN_AVG_W:0] target_gain = $signed(gain_target);
+  wire signed [GAIN_AVG_W:0] new_gain = $signed(gain_next);
+  wire signed [GAIN_AVG_W:0] gain_distance = target_gain - old_gain;
+  wire gain_jump = (GAIN_JUMP != 0) && (gain_distance > GAIN_JUMP || gain_distance < -GAIN_JUMP);
+
+  a_gain_between :
+  assert property (gain_update && !avg_empty |=> (new_gain >= old_gain && new_gain <= target_gain) ||
+                   (new_gain <= old_gain && new_gain >= target_gain))
+  else
+    $error(
+        "mtk_burst_det: gain average %0d outside %0d to %0d at %0t",
+        new_gain,
+        old_gain,
+        target_gain,
+        $time
+    );
+
+  a_gain_restart :
+  assert property (gain_update && (avg_empty || gain_jump) |=> new_gain == target_gain)
+  else
+    $error(
+        "mtk_burst_det: gain average %0d not restarted to %0d at %0t", new_gain, target_gain, $time
+    );
+
   // Row written back within the slot
   a_write_back :
   assert property (bank_rd_en |-> ##WRITE_DELAY bank_wr_en)
@@ -176,6 +211,8 @@ bind mtk_burst_det mtk_burst_det_checker #(
     .BAND_DELAY  (BAND_STAGE),
     .BAND        (BAND),
     .WRITE_DELAY (WRITE_STAGE),
+    .GAIN_AVG_W  (GAIN_AVG_W),
+    .GAIN_JUMP   (GAIN_JUMP),
     .TAG_W       (TAG_W)
 ) u_burst_det_checker (
     .clk          (clk),
@@ -191,5 +228,10 @@ bind mtk_burst_det mtk_burst_det_checker #(
     .m_sq         (m_sq),
     .sq_rssi      (rssi_reg),
     .bank_rd_en   (s_valid),
-    .bank_wr_en   (stage[WRITE_STAGE])
+    .bank_wr_en   (stage[WRITE_STAGE]),
+    .gain_update  (stage[2]),
+    .avg_empty    (avg_empty),
+    .gain_avg     (gain_avg_reg),
+    .gain_target  (gain_restart),
+    .gain_next    (gain_avg_next_reg)
 );

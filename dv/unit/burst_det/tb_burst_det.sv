@@ -6,13 +6,17 @@
 `include "slot_source.svh"
 
 module tb_burst_det #(
-    parameter NUM_CHANNELS = 8,
-    parameter OFFSET_9K6   = 19444,
-    parameter OFFSET_BAND  = 19298,
-    parameter LEAK_SHIFT   = 6,
-    parameter GAIN_SHIFT   = 5,
-    parameter LAG          = 1,
-    parameter BAND         = 1
+    parameter NUM_CHANNELS    = 8,
+    parameter OFFSET_9K6      = 19444,
+    parameter OFFSET_BAND     = 19102,
+    parameter OFFSET_BAND_4K8 = 19049,
+    parameter OFFSET_BAND_2K4 = 19036,
+    parameter LEAK_SHIFT      = 6,
+    parameter GAIN_SHIFT      = 5,
+    parameter GAIN_LEAK_SHIFT = 6,
+    parameter GAIN_JUMP       = 3072,
+    parameter LAG             = 1,
+    parameter BAND            = 1
 );
 
   localparam SLOT = `MTK_SLOT_CYCLES;
@@ -29,7 +33,7 @@ module tb_burst_det #(
   localparam int GAIN_AVG_W = 11 + GAIN_SHIFT;
   localparam int FRACTION_LOG = 771 * (LEAK_SHIFT - 6);
   localparam int BAND_SHIFT = 6;
-  localparam int BAND_AVG_W = 14 + LEAK_SHIFT;
+  localparam int BAND_AVG_W = 13 + LEAK_SHIFT;
   localparam int LINE_MAX = 511;
 
   // ==========================================================================
@@ -52,13 +56,17 @@ module tb_burst_det #(
   wire [`MTK_RSSI_W-1:0] m_rssi;
 
   mtk_burst_det #(
-      .NUM_CHANNELS(NUM_CHANNELS),
-      .OFFSET_9K6  (OFFSET_9K6),
-      .OFFSET_BAND (OFFSET_BAND),
-      .LEAK_SHIFT  (LEAK_SHIFT),
-      .GAIN_SHIFT  (GAIN_SHIFT),
-      .LAG         (LAG),
-      .BAND        (BAND)
+      .NUM_CHANNELS   (NUM_CHANNELS),
+      .OFFSET_9K6     (OFFSET_9K6),
+      .OFFSET_BAND    (OFFSET_BAND),
+      .OFFSET_BAND_4K8(OFFSET_BAND_4K8),
+      .OFFSET_BAND_2K4(OFFSET_BAND_2K4),
+      .LEAK_SHIFT     (LEAK_SHIFT),
+      .GAIN_SHIFT     (GAIN_SHIFT),
+      .GAIN_LEAK_SHIFT(GAIN_LEAK_SHIFT),
+      .GAIN_JUMP      (GAIN_JUMP),
+      .LAG            (LAG),
+      .BAND           (BAND)
   ) dut (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -91,12 +99,15 @@ module tb_burst_det #(
   int closes = 0;
   int zero_averages = 0;
   int repeats = 0;
+  int gain_jumps = 0;
   int open_clears = 0;
   longint cycle = 0;
 
-  // RSSI results of the DUT summed as powers while measure_on is set
+  // RSSI results of the DUT summed as powers while measure_on is set, with
+  // the RSSI of B that the squelch follows, read inside the unit
   bit measure_on = 1'b0;
   real measured_sum[NUM_CHANNELS];
+  real squelch_sum[NUM_CHANNELS];
   int measured_count[NUM_CHANNELS];
   int dut_rssi[NUM_CHANNELS];
 
@@ -116,7 +127,7 @@ module tb_burst_det #(
   int rssi_offset;
   int rssi_offset_9k6;
   real band_gain;
-  real offset_gain_band;
+  real offset_gain_band[3];
   real offset_gain_9k6;
   real lag_gain;
 
@@ -141,12 +152,30 @@ module tb_burst_det #(
     rssi_offset_9k6 = OFFSET_9K6;
     band_gain = $pow(10.0, $itor(BAND_GAIN_LOG) / 2560.0);
     offset_gain_9k6 = $pow(10.0, $itor(OFFSET_9K6 - rssi_offset) / 2560.0);
-    offset_gain_band = $pow(10.0, $itor(OFFSET_BAND - rssi_offset) / 2560.0);
+    for (int rate = 0; rate < 3; rate++) begin
+      offset_gain_band[rate] = $pow(10.0, $itor(band_offset(rate) - rssi_offset) / 2560.0);
+    end
     lag_gain = $pow(10.0, $itor(LAG_GAIN_LOG) / 2560.0);
   endfunction
 
   function automatic bit narrow_rate(bit [`MTK_RATE_W-1:0] rate);
     return rate == `MTK_RATE_9K6;
+  endfunction
+
+  // Index of the rate, RATE 3 acting as 2.4 kbaud
+  function automatic int rate_index(bit [`MTK_RATE_W-1:0] rate);
+    return (rate == `MTK_RATE_9K6) ? 0 : (rate == `MTK_RATE_4K8) ? 1 : 2;
+  endfunction
+
+  // C of B2 at the rate, before the 6 x 771 of its division by 64
+  function automatic int band_offset(bit [`MTK_RATE_W-1:0] rate);
+    case (rate_index(
+        rate
+    ))
+      0: return OFFSET_BAND;
+      1: return OFFSET_BAND_4K8;
+      default: return OFFSET_BAND_2K4;
+    endcase
   endfunction
 
   // Gain of the AGC for a code G
@@ -198,8 +227,8 @@ module tb_burst_det #(
   endfunction
 
   // RSSI of B2 behind the band limit, which holds p / 64
-  function automatic int model_band_rssi(longint average, int gain_avg);
-    return log_rssi(average, gain_avg, OFFSET_BAND - 771 * BAND_SHIFT);
+  function automatic int model_band_rssi(longint average, int gain_avg, bit [`MTK_RATE_W-1:0] rate);
+    return log_rssi(average, gain_avg, band_offset(rate) - 771 * BAND_SHIFT);
   endfunction
 
   function automatic int log_rssi(longint average, int gain_avg, int offset);
@@ -226,8 +255,8 @@ module tb_burst_det #(
 
   expect_t expected[$];
 
-  // The squelch follows B of z at every rate. With BAND, RSSI at 9.6 kbaud is
-  // that of B2, the average of the band-limited sample b.
+  // The squelch follows B of z at every rate. With BAND, RSSI is that of B2,
+  // the average of the band-limited sample b, at every rate.
   function automatic void model_sample(int ch, bit [`MTK_TAG_W-1:0] tag, int code, int i, int q,
                                        int band_i, int band_q);
     longint average;
@@ -266,8 +295,17 @@ module tb_burst_det #(
     end else if (model_avg[ch] == 0) begin
       // A restarts on a sample whose B is zero
       gain_avg = gain_now << GAIN_SHIFT;
-    end else begin
+    end else if (GAIN_JUMP != 0 && ((gain_now << GAIN_SHIFT) - model_gain_avg[ch] > GAIN_JUMP ||
+                                    (gain_now << GAIN_SHIFT) - model_gain_avg[ch] < -GAIN_JUMP)) begin
+      // and on a step of the gain
+      gain_avg = gain_now << GAIN_SHIFT;
+      gain_jumps++;
+    end else if (GAIN_LEAK_SHIFT == GAIN_SHIFT) begin
       gain_avg = model_gain_avg[ch] + gain_now - (model_gain_avg[ch] >>> GAIN_SHIFT);
+    end else begin
+      // A leak longer than the fraction bits takes a rounded step
+      gain_avg = model_gain_avg[ch] + (((gain_now << GAIN_SHIFT) - model_gain_avg[ch] +
+                                        (1 << (GAIN_LEAK_SHIFT - 1))) >>> GAIN_LEAK_SHIFT);
     end
     average = model_avg[ch] + power - (model_avg[ch] >> LEAK_SHIFT);
     if (average < 0) average = 0;
@@ -284,8 +322,8 @@ module tb_burst_det #(
       fail(ch, $sformatf("band average %0d past %0d bits", band_average, BAND_AVG_W));
     end
     rssi = model_rssi(average, gain_avg, rate);
-    band_rssi = model_band_rssi(band_average, gain_avg);
-    use_band = (BAND != 0) && narrow_rate(rate);
+    band_rssi = model_band_rssi(band_average, gain_avg, rate);
+    use_band = (BAND != 0);
     sq = model_sq[ch] ? (rssi > open_level - 3) : (rssi >= open_level);
     if (sq && !model_sq[ch]) opens++;
     if (!sq && model_sq[ch]) closes++;
@@ -293,7 +331,7 @@ module tb_burst_det #(
     exact_db = -200.0;
     if (use_band && band_average != 0) begin
       referred = $itor(band_average) * $pow(2.0, BAND_SHIFT - LEAK_SHIFT) / (CIC_GAIN * CIC_GAIN);
-      referred /= code_gain(code) * code_gain(code) * offset_gain_band;
+      referred /= code_gain(code) * code_gain(code) * offset_gain_band[rate_index(rate)];
       exact_db = 10.0 * $log10(referred / (2.0 * FULL_SCALE * FULL_SCALE));
     end else if (!use_band && average != 0) begin
       referred = $itor(average) / $pow(2.0, LEAK_SHIFT) / (CIC_GAIN * CIC_GAIN);
@@ -344,6 +382,7 @@ module tb_burst_det #(
         end
         if (measure_on) begin
           measured_sum[entry.ch] += $pow(10.0, $itor($signed(m_rssi)) / 10.0);
+          squelch_sum[entry.ch] += $pow(10.0, $itor($signed(dut.rssi_reg)) / 10.0);
           measured_count[entry.ch]++;
         end
       end
@@ -463,7 +502,7 @@ module tb_burst_det #(
     real band_amplitude;
     amplitude = FULL_SCALE * $sqrt(2.0) * $pow(10.0, level_db[ch] / 20.0) * code_gain(code_of[ch]) *
         CIC_GAIN;
-    band_amplitude = amplitude * $sqrt(offset_gain_band);
+    band_amplitude = amplitude * $sqrt(offset_gain_band[rate_index(source.rate[ch])]);
     if (narrow_rate(source.rate[ch])) amplitude *= $sqrt(band_gain);
     else amplitude *= $sqrt(lag_gain / (1.0 + LAG_WEIGHT * $cos(step[ch])));
     i = clamp_line(amplitude * $cos(phase[ch]));
@@ -560,17 +599,39 @@ module tb_burst_det #(
   endtask
 
   // ==========================================================================
-  // Scenario: white input noise at 4.8 and 2.4 kbaud
+  // Scenario: white input noise
   // ==========================================================================
   // The input noise of each channel runs through the decimator's weights, so
-  // z carries the noise outside the occupied band as in the receiver. RSSI
-  // must read the input noise within 1.25 Rs, averaged over the samples.
+  // z carries the noise outside the occupied band as in the receiver, and b
+  // is the band limit of the algorithm document over z. RSSI must read the
+  // input noise within 1.25 Rs, averaged over the samples. So must the RSSI
+  // of B at 4.8 and 2.4 kbaud, through its lag-one term.
   localparam real NOISE_TOLERANCE_DB = 0.75;
   localparam int NOISE_SETTLE = 400;
   localparam int NOISE_SAMPLES = 12000;
+  localparam int BURST_TAPS = 33;
+  localparam int BURST_SHIFT = 8;
 
   real noise_i[NUM_CHANNELS][$];
   real noise_q[NUM_CHANNELS][$];
+  int line_i[NUM_CHANNELS][$];
+  int line_q[NUM_CHANNELS][$];
+
+  // Taps g(0) to g(16) of b, g(32 - i) = g(i)
+  int burst_half[17] = '{1, 1, 1, -2, -3, -3, 1, 6, 7, 2, -8, -15, -10, 9, 38, 65, 76};
+
+  function automatic int burst_limit(int line[$]);
+    int total;
+    total = 0;
+    foreach (line[k]) total += burst_half[(k<=16)?k : 32-k] * line[k];
+    total = (total + (1 << (BURST_SHIFT - 1))) >>> BURST_SHIFT;
+    return (total > LINE_MAX) ? LINE_MAX : (total < -LINE_MAX) ? -LINE_MAX : total;
+  endfunction
+
+  // Every rate with B2, otherwise 4.8 and 2.4 kbaud
+  function automatic int noise_rate(int ch);
+    return (BAND != 0) ? ch % 3 : 1 + ch % 2;
+  endfunction
 
   function automatic real gaussian();
     real u1;
@@ -587,7 +648,9 @@ module tb_burst_det #(
     real sum_i;
     real sum_q;
     real scale;
-    tag = next_sample(ch, clear, 1 + ch % 2, 1'b0, 1'b0);
+    int i;
+    int q;
+    tag = next_sample(ch, clear, noise_rate(ch), 1'b0, 1'b0);
     decimation = slot_source::decimation(source.rate[ch]);
     repeat (decimation) begin
       noise_i[ch].push_front(sigma * gaussian());
@@ -606,7 +669,23 @@ module tb_burst_det #(
       sum_q += weight * noise_q[ch][k];
     end
     scale = code_gain(code_of[ch]) * CIC_GAIN;
-    send(ch, tag, code_of[ch], clamp_line(sum_i * scale), clamp_line(sum_q * scale));
+    i = clamp_line(sum_i * scale);
+    q = clamp_line(sum_q * scale);
+    if (clear) begin
+      line_i[ch].delete();
+      line_q[ch].delete();
+      repeat (BURST_TAPS - 1) begin
+        line_i[ch].push_front(0);
+        line_q[ch].push_front(0);
+      end
+    end
+    line_i[ch].push_front(i);
+    line_q[ch].push_front(q);
+    while (line_i[ch].size() > BURST_TAPS) begin
+      void'(line_i[ch].pop_back());
+      void'(line_q[ch].pop_back());
+    end
+    send_band(ch, tag, code_of[ch], i, q, burst_limit(line_i[ch]), burst_limit(line_q[ch]));
   endtask
 
   task automatic run_noise();
@@ -618,6 +697,7 @@ module tb_burst_det #(
       total_db[ch] = -60.0 + 50.0 * $itor($urandom_range(1000)) / 1000.0;
       set_level(ch, total_db[ch]);
       measured_sum[ch]   = 0.0;
+      squelch_sum[ch]    = 0.0;
       measured_count[ch] = 0;
     end
     for (int n = 0; n < NOISE_SETTLE + NOISE_SAMPLES; n++) begin
@@ -636,6 +716,12 @@ module tb_burst_det #(
                source.rate[ch], band_db, seen_db);
       if (seen_db - band_db > NOISE_TOLERANCE_DB || seen_db - band_db < -NOISE_TOLERANCE_DB) begin
         fail(ch, $sformatf("RSSI %.2f dBFS on noise of %.2f dBFS in band", seen_db, band_db));
+      end
+      if (LAG == 0 || narrow_rate(source.rate[ch])) continue;
+      seen_db = 10.0 * $log10(squelch_sum[ch] / $itor(measured_count[ch]));
+      $display("channel %0d: RSSI of B %.2f dBFS on average", ch, seen_db);
+      if (seen_db - band_db > NOISE_TOLERANCE_DB || seen_db - band_db < -NOISE_TOLERANCE_DB) begin
+        fail(ch, $sformatf("RSSI of B %.2f dBFS on noise of %.2f dBFS in band", seen_db, band_db));
       end
     end
   endtask
@@ -908,12 +994,16 @@ module tb_burst_det #(
     $display("%0d results checked, %0d opens, %0d closes, %0d zero averages, %0d repeats", checked,
              opens, closes, zero_averages, repeats);
     $display("%0d clears of an open channel inside the hysteresis", open_clears);
+    $display("%0d restarts of A on a step of the gain", gain_jumps);
     if (reset_pmil != 0) $display("%0d resets in traffic", resets);
     if (expected.size() != 0) fail(0, $sformatf("%0d results missing", expected.size()));
     if (checked == 0) fail(0, "no result checked");
     if (scenario == "model" && (opens == 0 || closes == 0 || zero_averages == 0 ||
                                 open_clears == 0)) begin
       fail(0, "squelch never opened, closed or cleared open, or the average never read zero");
+    end
+    if (scenario == "model" && GAIN_JUMP != 0 && gain_jumps == 0) begin
+      fail(0, "A never restarted on a step of the gain");
     end
     if (errors != 0) $fatal(1, "tb_burst_det %s seed %0d: %0d errors", scenario, seed, errors);
     $display("TEST PASSED");
