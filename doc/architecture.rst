@@ -55,8 +55,8 @@ row (``s_lag0`` with ``s_lag_valid`` two clocks after ``s_valid``, and
 ``s_lag1``, ``s_lag4`` and ``s_lag16`` a clock later) and keeps no sample
 history of its own. The burst detector takes ``s_lag0``, ``s_lag1`` as its
 previous sample at 4.8 and 2.4 kbaud, and ``s_burst``, the sample of the
-band limit of its RSSI at 9.6 kbaud, which the filter array forms from the
-same line row 4 clocks after ``s_valid``. Both hand their results
+band limit of its RSSI at every rate, which the filter array forms from
+the same line row 4 clocks after ``s_valid``. Both hand their results
 to the FLL and timing unit with the filter outputs of the same tag. The FLL
 and timing unit writes the burst detector's RSSI and SQ into the side band
 that it hands on.

@@ -402,22 +402,35 @@ the SQ and RSSI fields of the side band it hands on, so the PLL and the
 frame synchronizer see them as before. Upstream of the filter array the SQ
 field is zero. The parameters and ports of the unit are listed below.
 Mintaka-DS builds the unit with the parameters of its algorithm document,
-section 1.2 and without B2. B then holds 10 fraction bits and A 8, the gain
-term of RSSI is floor(A' / 16), and C is 19526 + 4 x 771 = 22610.
+section 1.2, without B2 and without the restart of A on a step of the gain.
+B then holds 10 fraction bits and A 8, A' = A + g16 - floor(A / 256) with
+the time constant of 256 samples, the gain term of RSSI is floor(A' / 16),
+and C is 19526 + 4 x 771 = 22610.
 
-==================  ========  ==================================================
-Parameter           Default   Meaning
-==================  ========  ==================================================
-``OFFSET_9K6``      19444     C at 9.6 kbaud, for 6 fraction bits of B
-``OFFSET_BAND``     19298     C of B2 before the 6 x 771 of its division by 64
-``LEAK_SHIFT``      6         Leak of B (time constant 2^LEAK_SHIFT samples)
-                              and its fraction bits. Each fraction bit past 6
-                              adds 771 to C
-``GAIN_SHIFT``      5         Leak and fraction bits of A. RSSI takes
-                              floor(A' / 2^(GAIN_SHIFT - 4))
-``LAG``             1         1 builds the lag-one term
-``BAND``            1         1 builds B2, from which RSSI is read at 9.6 kbaud
-==================  ========  ==================================================
+=====================  ========  ===============================================
+Parameter              Default   Meaning
+=====================  ========  ===============================================
+``OFFSET_9K6``         19444     C of B at 9.6 kbaud, for 6 fraction bits of B
+``OFFSET_BAND``        19102     C of B2 at 9.6 kbaud before the 6 x 771 of its
+                                 division by 64
+``OFFSET_BAND_4K8``    19049     The same at 4.8 kbaud
+``OFFSET_BAND_2K4``    19036     The same at 2.4 kbaud
+``LEAK_SHIFT``         6         Leak of B and B2 (time constant 2^LEAK_SHIFT
+                                 samples) and their fraction bits. Each
+                                 fraction bit past 6 adds 771 to C
+``GAIN_SHIFT``         5         Fraction bits of A. RSSI takes
+                                 floor(A' / 2^(GAIN_SHIFT - 4))
+``GAIN_LEAK_SHIFT``    6         Leak of A (time constant 2^GAIN_LEAK_SHIFT
+                                 samples), with a rounded step. Equal to
+                                 ``GAIN_SHIFT`` it gives the truncated step
+                                 A' = A + g16 - floor(A / 2^GAIN_SHIFT)
+``GAIN_JUMP``          3072      A restarts when 2^GAIN_SHIFT g16 lies more
+                                 than this from A (6 dB at 5 fraction bits).
+                                 0 turns the restart off
+``LAG``                1         1 builds the lag-one term
+``BAND``               1         1 builds B2, from which RSSI is read at every
+                                 rate
+=====================  ========  ===============================================
 
 =================  ======  ====================================================
 Port               Width   Meaning
@@ -929,11 +942,13 @@ estimator writes its row back 15 clocks after ``s_valid``.
 ``m_lag0`` also feeds the burst detector, and so does ``m_lag1``, which
 it takes as z(n - 1) at 4.8 and 2.4 kbaud. The filter array also forms b of
 section 3.4 for the burst detector alone (``m_burst`` with
-``m_burst_valid``, 4 clocks after ``s_valid``, at every rate). Its taps are
-summed in three groups in the clock in which row B is read, from the held
-samples of row A and from row B, and the groups are added, rounded and
-saturated in the next. At a
-sample whose tag clears the channel they read as zero, as in the filters.
+``m_burst_valid``, 4 clocks after ``s_valid``, at every rate). It takes the
+pre-added tap pairs of the matched filter. The eight outer pairs, ready 2
+clocks after ``s_valid``, are weighted and summed in that clock, and the
+eight inner pairs and the centre in the next, together with the outer sum
+and the rounding half, then shifted and saturated. The sum before the shift
+needs 19 bits. At a sample whose tag clears the channel the previous
+samples read as zero, as in the filters.
 The estimator no longer reads the side band.
 
 The FLL and timing unit writes a correction of zero for every sample with

@@ -91,13 +91,15 @@ Module                  Parameter            Mintaka-DS value            What it
                                                                          The RRC, its line bank, the lag
                                                                          outputs and the latency of 18 stay
 ``mtk_burst_det``       ``TAG_W``,           ``MTK_DS_TAG_W``, 19526,    Tag width. Only RSSI is used. The
-                        ``OFFSET_9K6``,      10, 8, 0, 0                 offset C of RATE 0 takes out the
+                        ``OFFSET_9K6``,      10, 8, 0, 0, 0, 8           offset C of RATE 0 takes out the
                         ``LEAK_SHIFT``,                                  band limit's gain halfway between
                         ``GAIN_SHIFT``,                                  noise (+1.44 dB against 12 kHz)
-                        ``LAG``, ``BAND``                                and the spread signal (+0.61 dB).
-                                                                         B averages over 1,024 beats and
-                                                                         the gain over 256, and neither the
-                                                                         lag-one term nor the second
+                        ``GAIN_JUMP``,                                   and the spread signal (+0.61 dB).
+                        ``LAG``, ``BAND``,                               B averages over 1,024 beats and
+                        ``GAIN_LEAK_SHIFT``                              the gain over 256 with the
+                                                                         truncated step and no restart on
+                                                                         a step of the gain, and neither
+                                                                         the lag-one term nor the second
                                                                          average B2 is built (the
                                                                          algorithm document's section on
                                                                          RSSI)
@@ -127,7 +129,9 @@ pre-adders, which only the b filters use.
 Defaults: ``TAG_W`` = ``MTK_TAG_W``, ``USE_CIC`` = 1, ``BAND_EDGE`` = 1,
 ``FREQ_SHIFT`` = 10, ``HISTORY_COUNT`` = 0, ``HDR_SEL_LSB`` = 59, ``HDR_SEL_W`` = 2,
 ``BURST_BAND`` = 1, ``OFFSET_9K6`` = 19444, ``LEAK_SHIFT`` = 6,
-``GAIN_SHIFT`` = 5, ``LAG`` = 1, ``BAND`` = 1, ``OFFSET_BAND`` = 19298,
+``GAIN_SHIFT`` = 5, ``GAIN_LEAK_SHIFT`` = 6, ``GAIN_JUMP`` = 3072, ``LAG`` = 1,
+``BAND`` = 1, ``OFFSET_BAND`` = 19102, ``OFFSET_BAND_4K8`` = 19049,
+``OFFSET_BAND_2K4`` = 19036,
 ``SEARCH_TIMEOUT`` = 127, ``REACQ_IDLE`` = 0, ``SETTLED_BOUNDS`` = 1 without
 ``REACQ_IDLE`` and 0 with it, ``DS_MAP`` = 0.
 
