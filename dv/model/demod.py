@@ -66,16 +66,21 @@ BAND_TAPS = np.array([-3, -4, 4, 20, 30, 20, 4, -4, -3]) / 64.0
 # the in-band power holds at sync found, in 1/256 dB, taken out of RSSI
 BAND_GAIN_LOG = 179
 
-# Band limit of the RSSI at D = 1: x(n) and the line samples up to x(n - 30),
-# index 0 the newest, sum 256. The taps are a least-squares fit to a delay of
-# five samples up to 0.56 Rs and to zero from 0.85 Rs, so the preamble tones
-# and random data pass with the same gain while a neighbour 12.5 kHz away is
-# stopped by 36 dB or more.
-BURST_TAPS = np.array([-3, -7, -2, 22, 60, 89, 86, 45, -6, -33, -22, 8, 25, 14, -9, -19, -8,
-                       9, 14, 4, -8, -10, -1, 6, 6, 0, -4, -3, 0, 2, 1, 0, 0]) / 256.0
+# Band limit of the RSSI at every rate: x(n) and the 32 line samples, index 0
+# the newest, symmetric about x(n - 16), sum 256. The taps are a least-squares
+# fit to one up to 0.5 Rs and to zero from 0.7 Rs, printed by
+# rtl/gen/gen_burst_taps.py. A neighbour whose carrier lies 11 kHz or more
+# from the burst's at 9.6 kbaud is stopped with its roll-off.
+BURST_TAPS = np.array([1, 1, 1, -2, -3, -3, 1, 6, 7, 2, -8, -15, -10, 9, 38, 65, 76, 65, 38, 9,
+                       -10, -15, -8, 2, 7, 6, 1, -3, -3, -2, 1, 1, 1]) / 256.0
 
-# Power gain of BURST_TAPS taken out of RSSI, in 1/256 dB
-BURST_GAIN_LOG = 33
+# Offset taken out of the RSSI behind BURST_TAPS, in 1/256 dB, by decimation:
+# the mean power gain of BURST_TAPS on what the average holds at sync found
+# (-78, -131 and -144, printed by rtl/gen/gen_burst_taps.py) and the bias of
+# the second gain average at 10 dB Es/N0 (-46, -55 and -65). RSSI is read
+# behind BURST_TAPS at the decimations of BURST_RATES.
+BURST_GAIN_LOG = {1: -124, 2: -186, 4: -209}
+BURST_RATES = (1, 2, 4)
 
 # In-band power at D = 2 and 4: abs(z)^2 plus LAG_WEIGHT times the lag-one
 # product Re z(n) conj z(n - 1), which cancels the noise that the decimator
@@ -85,8 +90,12 @@ LAG_WEIGHT = 3.0
 LAG_GAIN_LOG = 1357
 
 # RSSI refers the in-band power to the input through the AGC gain in dB
-# averaged with this leak, so that the gain of one beat does not scatter it
+# averaged with this leak, so that the gain of one beat does not scatter it.
+# The RSSI behind BURST_TAPS takes that average through a second one of
+# BURST_GAIN_LEAK, whose weights follow those of the band average, delayed by
+# the band limit, more closely.
 GAIN_LEAK = 2.0 ** -5
+BURST_GAIN_LEAK = 2.0 ** -5
 
 EVENT_DELAY = 8                  # beats from the event's symbol to its sample
 NORMALISED = dict(
@@ -116,9 +125,12 @@ NORMALISED = dict(
 # leak (default GAIN_LEAK), band_gain_log the offset of the band limit in
 # 1/256 dB (default BAND_GAIN_LOG), gain_restart the average restarting on
 # every sample whose in-band power is zero (default True), not only at a clear
-# burst_band: RSSI at D = 1 from a second in-band average behind BURST_TAPS,
-# the squelch staying on the first (default True), burst_gain_log its offset
-# in 1/256 dB (default BURST_GAIN_LOG)
+# burst_band: RSSI from a second in-band average behind BURST_TAPS at the
+# decimations of burst_rates (default BURST_RATES), the squelch staying on the
+# first (default True), burst_taps its taps (default BURST_TAPS) and
+# burst_gain_log its offset in 1/256 dB, a number or a dict by decimation
+# (default BURST_GAIN_LOG), burst_gain_leak the leak of its second gain average
+# (default BURST_GAIN_LEAK, None for the gain average of the squelch)
 # event_delay: beats from the symbol of a REACQ or TRACK to the sample that
 # carries it
 # timeout_reacq: a search timeout raises REACQ "always", or only after
@@ -272,6 +284,7 @@ class Demodulator:
         self.burst_power = zeros()
         self.inband_previous = zeros(complex)
         self.inband_gain = np.full(count, np.nan)
+        self.burst_gain = np.full(count, np.nan)
 
         # derotator, decimator, filters
         self.freq = zeros()
@@ -461,6 +474,12 @@ class Demodulator:
             self.inband_gain = np.where(restart, gain_log, self.inband_gain)
             self.inband_gain += (gain_log - self.inband_gain) * self.o.get("gain_leak", GAIN_LEAK)
             gain_log = self.inband_gain
+        burst_gain_log = gain_log
+        burst_leak = self.o.get("burst_gain_leak", BURST_GAIN_LEAK)
+        if self.o.get("gain_average", True) and burst_leak:
+            self.burst_gain = np.where(restart, self.inband_gain, self.burst_gain)
+            self.burst_gain += (self.inband_gain - self.burst_gain) * burst_leak
+            burst_gain_log = self.burst_gain
         scale = 16.0 / 10.0 ** (gain_log / 10.0)
         referred = self.inband_power * scale
         if self.decimation == 1 and self.o["band_limit"]:
@@ -471,13 +490,18 @@ class Demodulator:
             np.maximum(referred, 1e-30) / (2 * FULL_SCALE ** 2)), -128.0)
         self.rssi_exact = squelch_exact
 
-        # RSSI at 9.6 kbaud from the power behind the sharper band limit
-        if self.decimation == 1 and self.o.get("burst_band", True):
-            z = self.line @ BURST_TAPS
+        # RSSI from the power behind the sharper band limit
+        if self.o.get("burst_band", True) and self.decimation in self.o.get("burst_rates",
+                                                                            BURST_RATES):
+            taps = self.o.get("burst_taps")
+            z = self.line @ (BURST_TAPS if taps is None else taps)
             z = np.clip(z.real, -511, 511) + 1j * np.clip(z.imag, -511, 511)
             self.burst_power += (np.abs(z) ** 2 - self.burst_power) * leak
-            referred = self.burst_power * scale / 10.0 ** (
-                self.o.get("burst_gain_log", BURST_GAIN_LOG) / 2560.0)
+            offset = self.o.get("burst_gain_log")
+            offset = BURST_GAIN_LOG if offset is None else offset
+            if isinstance(offset, dict):
+                offset = offset[self.decimation]
+            referred = self.burst_power * 16.0 / 10.0 ** (burst_gain_log / 10.0 + offset / 2560.0)
             self.rssi_exact = np.where(self.burst_power > 0, 10 * np.log10(
                 np.maximum(referred, 1e-30) / (2 * FULL_SCALE ** 2)), -128.0)
         self.rssi = np.round(self.rssi_exact)
