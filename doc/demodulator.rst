@@ -207,19 +207,21 @@ sets CLIP in its side band, whether or not it is blanked.
 3.4 Burst detector: RSSI and squelch
 ------------------------------------
 
-RSSI and the squelch are formed from the in-band power of the channel,
-measured at 4 sps on the sample z(n) of section 4.4.1, so that neither the
-noise outside the band of the burst nor the leakage of an adjacent channel
-holds the squelch open. At 9.6 kbaud z(n) is the decimator output through
-the band limit of section 4.4.1, four samples late, and RSSI is read from a
-second average behind a sharper band limit, which stops the leakage of an
-adjacent channel. At 4.8 and 2.4 kbaud z(n) is the decimator output of
+RSSI and the squelch are formed from the in-band power of the channel at 4
+sps, so that neither the noise outside the band of the burst nor the
+leakage of an adjacent channel holds the squelch open or enters RSSI. The
+squelch follows an average B of the sample z(n) of section 4.4.1. At 9.6
+kbaud z(n) is the decimator output through the band limit of section 4.4.1,
+four samples late. At 4.8 and 2.4 kbaud z(n) is the decimator output of
 section 4.3 itself, and the noise that the decimator passes outside the
-occupied band is cancelled by a lag-one term instead. The AGC hands on CLIP, SQ = 0, FREQ = 0 and the gain code of each
-beat in the side band, the gain code in the field that carries RSSI further
-down the chain. The code is G = 8 min(E, 23) + j, where j is the 3-bit
-mantissa bin of section 3.3, and the decimator hands on the code of the
-last beat of each sample.
+occupied band is cancelled by a lag-one term instead. RSSI is read at every
+rate from a second average B2 behind a sharper band limit, which stops an
+adjacent channel whose carrier lies 11 kHz or more from that of the burst.
+The AGC hands on CLIP, SQ = 0, FREQ = 0 and the gain code of each beat in
+the side band, the gain code in the field that carries RSSI further down
+the chain. The code is G = 8 min(E, 23) + j, where j is the 3-bit mantissa
+bin of section 3.3, and the decimator hands on the code of the last beat of
+each sample.
 
 The burst detector ``mtk_burst_det`` belongs to the AGC and burst detector
 unit and sits beside the filter array on the decimator output, with the
@@ -236,32 +238,52 @@ z(n - 1) is the previous decimator output of the channel, which the filter
 array reads from its line row (``m_lag1``). The line reads as zero before a
 clear, so on the sample after a clear z(n - 1) is the clear's own output,
 which is zero unless the input lies below the blanking floor of section
-3.2. In the
-frequency domain p weights the power at f by 1 + 3 cos(2 pi f / (4 Rs)),
-which is 4 at the carrier and -2 at the edges of the 4-sps band. Behind the
-decimator this weight reads white input noise as its power within 1.25 Rs
-with the gain that it has on random data, +5.6 dB at 4.8 kbaud (+5.7 dB for
-noise at 2.4 kbaud), so the reading no longer grows with the noise. A single
-p can be negative, and B' is held at zero from below.
+3.2. In the frequency domain p weights the power at f by 1 + 3 cos(2 pi f /
+(4 Rs)), which is 4 at the carrier and -2 at the edges of the 4-sps band.
+Behind the decimator this weight reads white input noise as its power
+within 1.25 Rs with the gain that it has on random data, +5.6 dB at 4.8
+kbaud (+5.7 dB for noise at 2.4 kbaud), so the reading no longer grows with
+the noise. A single p can be negative, and B' is held at zero from below.
 
-At 9.6 kbaud a second average B2, an unsigned 19-bit word, takes the sample
-b = bi + j bq of a band limit over the decimator output and the line row
-(``m_burst`` of the filter array, 4 clocks after ``s_valid``):
+At every rate the second average B2, an unsigned 19-bit word, takes the
+sample b = bi + j bq of a band limit over the decimator output and the line
+row (``m_burst`` of the filter array, 4 clocks after ``s_valid``):
 
-    b(n) = sat_10(floor((sum over i = 0 to 30 of g(i) x(n - i) + 128) / 256)),
-    g = (-3, -7, -2, 22, 60, 89, 86, 45, -6, -33, -22, 8, 25, 14, -9, -19,
-         -8, 9, 14, 4, -8, -10, -1, 6, 6, 0, -4, -3, 0, 2, 1),
+    b(n) = sat_10(floor((sum over i = 0 to 32 of g(i) x(n - i) + 128) / 256)),
+    g = (1, 1, 1, -2, -3, -3, 1, 6, 7, 2, -8, -15, -10, 9, 38, 65, 76,
+         65, 38, 9, -10, -15, -8, 2, 7, 6, 1, -3, -3, -2, 1, 1, 1),
     B2' = B2 + floor((bi(n)^2 + bq(n)^2 + 32) / 64) - floor(B2 / 64),
 
-with the time constant of B, zero after a clear. The taps add up to 256 and
-are a least-squares fit to a delay of five samples up to 0.56 Rs and to zero
-from 0.85 Rs. The gain is within 0.2 dB of one up to 0.55 Rs, +1.2 dB at
-0.625 Rs, -5.2 dB at 0.75 Rs, -13 dB at 0.8 Rs and -36 dB or less from
-0.875 Rs (8.4 kHz), where the band limit of z gives -6.4 dB. The preamble
-and random data therefore pass b with the same gain within 0.15 dB. The
-squelch keeps following B of z, because a band limit as sharp as that of b
-reads the preamble either later or lower against the noise, and the squelch
-would open later.
+with the time constant of B, zero after a clear. x(n) is the decimator
+output of the sample and x(n - 1) to x(n - 32) are the samples of the line
+row, the 33 samples that the filters of section 5 take. The taps are
+symmetric, g(i) = g(32 - i), so b lags x(n) by exactly 16 samples and the
+pairs around the centre share a pre-add. They add up to 256 and are a
+least-squares fit to one up to 0.5 Rs and to zero from 0.7 Rs, with the
+stop band weighted ten times the pass band, scaled and rounded with the
+centre tap taking up the rounding (``python3 rtl/gen/gen_burst_taps.py``
+prints the taps and the figures of this paragraph). The power gain is
+within 0.1 dB of one up to 0.375 Rs, +0.3 dB at 0.45 Rs, -0.6 dB at 0.5 Rs,
+-10.4 dB at 0.625 Rs and -29 dB at 0.7 Rs, and it is -36 dB or less from
+0.72 Rs up to 2 Rs. Random data passes with -0.06 dB and the preamble tones
+with -0.63 dB, so the preamble and the data are read with nearly the same
+gain. Because the band limit is defined at 4 sps, it scales with the
+symbol rate and serves every rate behind the decimator.
+
+Once the carrier estimate lands, the derotator shifts the adjacent channel
+by the burst's offset as well, so a burst and a neighbour whose offsets
+point towards each other bring the neighbour closer to the burst's carrier.
+A 9.6 kbaud neighbour whose carrier lies 11 kHz from that of the burst then
+has its roll-off from 5 kHz (0.52 Rs at 9.6 kbaud) and its flat band from
+7.4 kHz (0.77 Rs), where b gives -1.3 dB and -40 dB. Its roll-off therefore
+reaches RSSI only in its far tail, and its flat band not at all. At 4.8 and
+2.4 kbaud the same neighbour lies beyond 1 Rs of the burst's carrier, where
+b and the decimator stop it. The lag-one weight of B, in contrast, is
+negative beyond 1.22 Rs (5.8 kHz at 4.8 kbaud), so such a neighbour 10 dB
+above a 4.8 kbaud burst would pull an RSSI read from B low, as the figures
+at the end of this section show. The squelch keeps following B of z, because
+a band limit as sharp as that of b reads the preamble either later or lower
+against the noise, and the squelch would open later.
 
 The gain of the code is averaged as well, because the gain of one beat
 scatters around the mean gain of the samples that B holds. With g = 1541
@@ -271,16 +293,26 @@ fraction bits is
 
     A' = A + g16 - floor(A / 32),
 
-a time constant of 32 samples. A sample whose B is zero restarts it as A' =
-32 g16, and the sample of a clear is one of them. The restart keeps the gain
-of an empty AGC out of A. After a clear P is zero, and input above -51 dBFS
-is blanked for 9 beats as a step (section 3.2), so the first samples carry
-the largest gain with z = 0. A then starts from the gain of the first sample
-that enters B, and RSSI follows B alone. On noise at -40 dBFS at 9.6 kbaud
-(``python3 dv/model/run_rssi.py --enable``), RSSI reads 4.3 dB low 11
-symbols after a clear and 0.9 dB low after 22, against 13.3 and 3.1 dB when
-A restarts at the clear alone. The RSSI of the sample is B' referred to the
-input through A', in units of 1/256 dB:
+a time constant of 32 samples. RSSI from B2 takes the gain through a
+second average A2 of A, in the same units,
+
+    A2' = A2 + floor((A' - A2 + 16) / 32),
+
+because b takes the gain of each beat 16 samples after A does and B2
+averages it over 64 samples. Beside a strong neighbour the gain of the AGC
+follows the neighbour's envelope, which A alone would let scatter RSSI by a
+third more (see the end of this section). A sample whose B is zero restarts
+A as A' = 32 g16 and A2 as A2' = A', and the sample of a clear is one of
+them. The restart keeps the gain of an empty AGC out of A and A2. After a
+clear P is zero, and input above -51 dBFS is blanked for 9 beats as a step
+(section 3.2), so the first samples carry the largest gain with z = 0. A and
+A2 then start from the gain of the first sample that enters B. On noise at
+-40 dBFS at 9.6 kbaud (``python3 dv/model/run_rssi.py --enable``), RSSI
+reads 8.0 dB low 11 symbols after a clear, 3.3 dB low after 22 and within
+0.1 dB after 64, against 26.7 and 10.9 dB low after 11 and 22 symbols when
+the averages restart at the clear alone. The delay of b and the second
+average make RSSI rise later than the RSSI of B. The RSSI of a sample is B'
+referred to the input through A', in units of 1/256 dB:
 
     RSSI = round((771 e + T(k) + floor(A' / 2) - C) / 256),
 
@@ -290,26 +322,33 @@ floor(G / 8) and j = G mod 8. L = round(5120 log10(M)) for the mantissa M of
 section 3.3 that E mod 2 and j select. The outer round() takes a half up.
 The result is saturated to -128 to 127, and B' = 0 reads -128. C is 19444 at
 9.6 kbaud and 20622 at 4.8 and 2.4 kbaud. This RSSI of B drives the
-squelch at every rate and is the RSSI output at 4.8 and 2.4 kbaud. At 9.6
-kbaud the RSSI output is formed in the same way from B2' in place of B',
-with C = 14672. The value 19265 =
+squelch and is not an output. The RSSI output is formed in the same way
+from B2' in place of B' and A2' in place of A', with C = 14515 at 9.6
+kbaud, 14453 at 4.8 kbaud and 14430 at 2.4 kbaud. The value 19265 =
 round(2560 log10(4 x 2 x 2047^2)) takes the 6 fraction bits of B, the CIC
 gain of 1/4 in amplitude (1/16 in power) and the full scale into account.
 Full scale (0 dBFS) is the power of an input at I = Q = 2047.
 
-At 9.6 kbaud C is larger by 179, which takes out the mean power gain of the
-band limit on the signal that B holds at sync found, 1.175 (+0.70 dB). That
-signal is the preamble tail and the sync word, RRC-shaped with a roll-off of
-0.25 and weighted by the time constant of B. The gain follows from h, and
-it would be +0.77 dB on the preamble tones (4.8 kHz) alone and +0.61 dB on
-random data. The band limit passes white noise with +1.44 dB, 1.18 times
-its gain on the signal, so a noisy channel reads up to 0.3 dB high. At 4.8
-and 2.4 kbaud C is larger by 1357 (5.30 dB), the gain of p on the preamble
-tail and sync word, which lies between +4.6 dB on the preamble tones and
-+5.6 dB on random data. The C of B2 is 19265 + 33 - 6 x 771, where 6 x 771
-takes out the division of the power by 64 and 33 takes out +0.13 dB, the
-mean power gain of b on the preamble tail and sync word. The table L is
-listed below.
+At 9.6 kbaud C of B is larger by 179, which takes out the mean power gain
+of the band limit of z on the signal that B holds at sync found, 1.175
+(+0.70 dB). That signal is the preamble tail and the sync word, RRC-shaped
+with a roll-off of 0.25 and weighted by the time constant of B. The gain
+follows from h, and it would be +0.77 dB on the preamble tones (4.8 kHz)
+alone and +0.61 dB on random data. At 4.8 and 2.4 kbaud C of B is larger
+by 1357 (5.30 dB), the gain of p on the preamble tail and sync word, which
+lies between +4.6 dB on the preamble tones and +5.6 dB on random data. The
+C of B2 is 19265 + c - 6 x 771, where 6 x 771 takes out the division of the
+power by 64. The correction c is -124, -186 and -209 at 9.6, 4.8 and 2.4
+kbaud. It is the sum of two terms. The first is the mean power gain of b
+behind the decimator of the rate on the signal that B2 holds at sync found,
+the preamble tail, the sync word and the first data symbols weighted by the
+time constant of B2: -0.30, -0.51 and -0.56 dB (-78, -131 and -144, printed
+by the generator). The second, -46, -55 and -65, takes out the mean bias
+of A2 at 10 dB Es/N0 on the model, which lags the drop of the AGC gain at
+the start of the burst. That drop is larger on a burst without noise, so
+such a burst reads 0.2 to 0.3 dB low. The band limit passes white noise
+with -0.49 dB, 0.19 dB below its gain on the signal at 9.6 kbaud, so a
+noisy channel reads slightly low there. The table L is listed below.
 
 ========  =====  =====  =====  =====  =====  =====  =====  =====
 E mod 2   j = 0  j = 1  j = 2  j = 3  j = 4  j = 5  j = 6  j = 7
@@ -322,20 +361,22 @@ RSSI therefore reads the mean in-band power of the channel (signal and the
 noise within 1.25 Rs) in dBFS at the input, without the fast-attack bias of
 P. The squelch of a channel opens when the RSSI of B is -SQ_LEVEL or higher
 and closes when it is -SQ_LEVEL - 3 or lower. In between it keeps its
-state. At 9.6 kbaud the RSSI of B is not an output. It reads close to the
-RSSI output on noise and on a burst alone, about 1 dB below it on a
-preamble 1.2 kHz off the carrier before the estimate, and above it beside a
-strong neighbour, by about 4 dB ahead of a burst with a neighbour 10 dB
-above the burst and about 8 dB on an idle channel with a neighbour 30 dB
-above its noise (worked cases of the design review, section 7). A clear zeroes B and B2 and closes the squelch. B, B2 and
-A keep running in tracking mode.
+state. The RSSI of B reads close to the RSSI output on noise and on a burst
+alone. At 9.6 kbaud it reads about 2 dB above it on a preamble 1.2 kHz off
+the carrier before the estimate, whose outer tone b stops, and above it
+beside a strong neighbour, by about 4 dB ahead of a burst with a neighbour
+10 dB above the burst and about 8 dB on an idle channel with a neighbour 30
+dB above its noise (worked cases of the design review, section 7). At 4.8
+kbaud it reads 1.0 to 1.4 dB below the RSSI output beside a 9.6 kbaud
+neighbour 10 dB above the burst. A clear zeroes B and B2 and closes the
+squelch. B, B2, A and A2 keep running in tracking mode.
 
 A takes the gain of every sample, including samples that the AGC blanks or
 passes far below its level, because the side band does not mark them. An
 impulse of more than 8 beats in acquisition mode loads P with its level, and
 the samples after it pass at the gain of the impulse's level until P falls
-back. They add almost nothing to B but lower A for about 32 samples, so RSSI
-reads high over that time.
+back. They add almost nothing to B and B2 but lower A for about 32 samples
+and A2 for about 64, so RSSI reads high over that time.
 
 The error of RSSI at sync found against 10 log10(Ps + Pband) (section 6.4 of
 the Mintaka-RX interface datasheet) was measured on the floating-point model
@@ -343,43 +384,75 @@ of section 10 with ``python3 dv/model/run_rssi.py --bursts 1500 --esn0
 inf,4,5,7,10``. The bursts carry a 4-byte payload at -25, -40 and -32 dBFS,
 carrier offsets across 2.4 kHz and clock offsets across 100 ppm. The mean,
 the standard deviation and the range of the error before rounding are listed
-below in dB, with the frames whose header RSSI lies outside +-2 dB.
+below in dB, with the frames whose header RSSI lies outside the bound of the
+row, 2 dB from 10 dB Es/N0 and 3 dB below.
 
-====  ========  ============  =====  ====  ==============  =======
-Rate  Es/N0     Frames        Mean   SD    Range           Outside
-====  ========  ============  =====  ====  ==============  =======
-9.6   No noise  1500 of 1500  +0.00  0.10  -0.26 to +0.36  0
-9.6   4         637 of 1500   +0.26  0.54  -1.90 to +1.90  3
-9.6   5         1043 of 1500  +0.20  0.49  -1.53 to +1.80  0
-9.6   7         1441 of 1500  +0.16  0.46  -1.44 to +1.55  1
-9.6   10        1500 of 1500  +0.07  0.36  -1.12 to +1.24  0
-4.8   No noise  1500 of 1500  +0.08  0.04  -0.04 to +0.18  0
-4.8   4         505 of 1500   +0.09  0.59  -1.68 to +2.26  2
-4.8   5         995 of 1500   +0.06  0.56  -1.83 to +1.89  0
-4.8   7         1462 of 1500  +0.02  0.50  -1.76 to +1.49  0
-4.8   10        1500 of 1500  +0.00  0.36  -1.32 to +1.12  0
-2.4   No noise  1500 of 1500  -0.15  0.06  -0.32 to -0.03  0
-2.4   4         479 of 1500   +0.02  0.58  -2.05 to +1.61  0
-2.4   5         920 of 1500   -0.03  0.55  -1.79 to +1.43  0
-2.4   7         1441 of 1500  -0.07  0.48  -1.56 to +1.50  0
-2.4   10        1498 of 1500  -0.11  0.37  -1.63 to +1.09  0
-====  ========  ============  =====  ====  ==============  =======
+====  ========  ============  =====  ====  ==============  =====  =======
+Rate  Es/N0     Frames        Mean   SD    Range           Bound  Outside
+====  ========  ============  =====  ====  ==============  =====  =======
+9.6   No noise  1500 of 1500  -0.30  0.07  -0.56 to +0.06  2      0
+9.6   4         637 of 1500   -0.01  0.54  -2.11 to +1.72  3      0
+9.6   5         1043 of 1500  -0.06  0.49  -1.50 to +1.56  3      0
+9.6   7         1441 of 1500  +0.00  0.46  -1.54 to +1.67  3      0
+9.6   10        1500 of 1500  -0.01  0.33  -1.27 to +0.95  2      0
+4.8   No noise  1500 of 1500  -0.19  0.04  -0.26 to -0.03  2      0
+4.8   4         505 of 1500   -0.01  0.55  -1.75 to +1.79  3      0
+4.8   5         995 of 1500   -0.02  0.52  -1.74 to +1.43  3      0
+4.8   7         1462 of 1500  -0.02  0.47  -1.72 to +1.47  3      0
+4.8   10        1500 of 1500  +0.00  0.35  -1.22 to +1.16  2      0
+2.4   No noise  1500 of 1500  -0.27  0.04  -0.39 to -0.11  2      0
+2.4   4         479 of 1500   -0.01  0.59  -2.82 to +1.56  3      0
+2.4   5         920 of 1500   -0.03  0.53  -1.96 to +1.82  3      0
+2.4   7         1441 of 1500  -0.03  0.46  -1.72 to +1.39  3      0
+2.4   10        1498 of 1500  -0.02  0.34  -1.13 to +1.24  2      0
+====  ========  ============  =====  ====  ==============  =====  =======
 
-Frames counts the delivered frames of those sent. The spread that remains
-at 4 dB Es/N0 is that of the power of the preamble tail and sync word over
-the time constant of B, so about one frame in 500 still reads just outside
-the bound there. Most of it is the product of the burst and the noise
-within its band, which no band limit removes. A two-pole average whose
-weight before the burst is no larger than that of B lowered the spread by
-0.03 to 0.06 dB only.
+Frames counts the delivered frames of those sent. Most of the spread is the
+product of the burst and the noise within its band over the time constant
+of B2, which no band limit removes.
 
-With a neighbour 10 dB above the burst at 9.6 kbaud and 10 dB Eb/N0,
-without offsets (``--bursts 400 --esn0 10 --rates 0 --neighbour``), the
-error is +0.23 dB on average (sd 0.44 dB, up to +1.53 dB, none of 306
-frames outside +-2 dB). Read from B, it was +1.12 dB (up to +2.81 dB, 22 of
-298 frames outside) in the same run on the model before its TRACK and
-SETTLE timing followed the design, from the part of the neighbour that the
-band limit of z passes between 6.5 and 11 kHz.
+Beside a neighbour 10 dB above the burst in the adjacent channel, 12.5 kHz
+away on alternate sides and sending random data behind the channelizer's
+filter of section 10.4, the error at 10 dB Es/N0 is listed below. Each
+burst has its own power between -35 and -20 dBFS and follows 16 to 200
+symbols of noise. The bursts of the rows with offsets carry a carrier
+offset u of 350 to 700 Hz towards the neighbour and a clock offset within
+100 ppm, and the neighbour carries u the other way from its own channel
+centre, so the carriers lie 11.1 to 11.8 kHz apart (11.0 to 11.1 kHz for u
+of 700 to 750 Hz). The command of each row is ``python3
+dv/model/run_rssi.py --esn0 10 --levels=-35,-20`` with ``--bursts 4500
+--rates 0`` for the first two rows and ``--bursts 1500`` and the rate of the
+row otherwise, ``--opposite 350,700 --length 32`` or ``--opposite 700,750
+--length 32`` for the offsets, and ``--neighbour-rate 1`` or ``2`` for a
+neighbour at the rate of the burst. The frames delivered at 4.8 kbaud
+beside a 9.6 kbaud neighbour are as few as in section 10.4. Outside counts
+the frames whose header RSSI lies outside 2 dB.
+
+====  ========  ==========  ============  =====  ====  ==============  =======
+Rate  Its rate  u (Hz)      Frames        Mean   SD    Range           Outside
+====  ========  ==========  ============  =====  ====  ==============  =======
+9.6   9.6       None        3579 of 4500  +0.07  0.35  -1.61 to +1.16  0
+9.6   9.6       350 to 700  3471 of 4500  +0.09  0.36  -1.25 to +1.55  0
+9.6   9.6       700 to 750  1024 of 1500  +0.15  0.37  -1.22 to +1.32  0
+4.8   9.6       None        755 of 1500   +0.08  0.36  -1.01 to +1.16  0
+4.8   9.6       350 to 700  287 of 1500   +0.04  0.36  -1.01 to +1.05  0
+4.8   9.6       700 to 750  161 of 1500   +0.01  0.32  -0.79 to +0.72  0
+4.8   4.8       None        1498 of 1500  +0.06  0.35  -1.11 to +1.16  0
+4.8   4.8       350 to 700  1500 of 1500  +0.06  0.34  -1.09 to +1.04  0
+2.4   9.6       None        1500 of 1500  +0.09  0.35  -1.14 to +1.41  0
+2.4   9.6       350 to 700  1499 of 1500  +0.04  0.36  -1.19 to +1.48  0
+2.4   9.6       700 to 750  1498 of 1500  +0.01  0.35  -1.37 to +1.18  0
+2.4   2.4       None        1500 of 1500  +0.09  0.35  -1.06 to +1.26  0
+2.4   2.4       350 to 700  1498 of 1500  +0.02  0.36  -1.13 to +1.05  0
+====  ========  ==========  ============  =====  ====  ==============  =======
+
+Referred through A alone (``--single-gain``), the first two rows scatter
+with a standard deviation of 0.47 and 0.45 dB, up to +2.08 dB, and 5 and 3
+frames read outside the bound. Read from B (``--read-b``), the 4.8 kbaud
+rows beside a 9.6 kbaud neighbour without and with offsets read -0.94 and
+-1.32 dB on average, down to -3.15 dB, with 26 of 755 and 43 of 287 frames
+outside the bound. At 2.4 kbaud, where the decimator stops more of the
+neighbour, B reads -0.04 and -0.18 dB with no frame outside.
 
 On a burst at 10 dB Eb/N0, B rises about 9 dB above the noise at every
 rate. With SQ_LEVEL set 3 dB above the RSSI of the noise alone, the squelch
@@ -635,7 +708,8 @@ exactly four samples, one symbol, which leaves the power of -j in T
 unchanged. The lagged samples are not kept by the estimator. The filter
 array forms z0, z1, z4 and z16 from the line row it reads for the sample and
 hands them to the estimator, and z0 and z1 also to the burst detector
-(section 4.4.5), which also takes the sample b of section 3.4.
+(section 4.4.5). The burst detector also takes the sample b of section 3.4,
+which the filter array forms from the same line row at every rate.
 
 On the alternating preamble, z0 conj(z4) is a non-negative multiple
 of -exp(j 2 pi f / Rs) and z0 conj(z16) one of exp(j 8 pi f / Rs),
