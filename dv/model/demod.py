@@ -77,9 +77,9 @@ BURST_TAPS = np.array([1, 1, 1, -2, -3, -3, 1, 6, 7, 2, -8, -15, -10, 9, 38, 65,
 # Offset taken out of the RSSI behind BURST_TAPS, in 1/256 dB, by decimation:
 # the mean power gain of BURST_TAPS on what the average holds at sync found
 # (-78, -131 and -144, printed by rtl/gen/gen_burst_taps.py) and the bias of
-# the second gain average at 10 dB Es/N0 (-46, -55 and -65). RSSI is read
-# behind BURST_TAPS at the decimations of BURST_RATES.
-BURST_GAIN_LOG = {1: -124, 2: -186, 4: -209}
+# the gain average at 10 dB Es/N0. RSSI is read behind BURST_TAPS at the
+# decimations of BURST_RATES.
+BURST_GAIN_LOG = {1: -163, 2: -216, 4: -229}
 BURST_RATES = (1, 2, 4)
 
 # In-band power at D = 2 and 4: abs(z)^2 plus LAG_WEIGHT times the lag-one
@@ -90,12 +90,13 @@ LAG_WEIGHT = 3.0
 LAG_GAIN_LOG = 1357
 
 # RSSI refers the in-band power to the input through the AGC gain in dB
-# averaged with this leak, so that the gain of one beat does not scatter it.
-# The RSSI behind BURST_TAPS takes that average through a second one of
-# BURST_GAIN_LEAK, whose weights follow those of the band average, delayed by
-# the band limit, more closely.
-GAIN_LEAK = 2.0 ** -5
-BURST_GAIN_LEAK = 2.0 ** -5
+# averaged with this leak, the time constant of the power averages, so that
+# the gain of one beat does not scatter it. The average restarts at a gain
+# more than GAIN_STEP_DB below it, so that the drop of the gain at the start
+# of a burst does not stay in it. A rise does not restart it, because the AGC
+# raises the gain for a sample or two where the envelope of a burst dips.
+GAIN_LEAK = 2.0 ** -6
+GAIN_STEP_DB = 6.0
 
 EVENT_DELAY = 8                  # beats from the event's symbol to its sample
 NORMALISED = dict(
@@ -124,13 +125,14 @@ NORMALISED = dict(
 # gain_average: RSSI through the averaged gain (default True), gain_leak its
 # leak (default GAIN_LEAK), band_gain_log the offset of the band limit in
 # 1/256 dB (default BAND_GAIN_LOG), gain_restart the average restarting on
-# every sample whose in-band power is zero (default True), not only at a clear
+# every sample whose in-band power is zero (default True), not only at a clear,
+# gain_step the drop in dB beyond which a gain restarts it (default
+# GAIN_STEP_DB, None never), gain_step_rise a rise as well (default False)
 # burst_band: RSSI from a second in-band average behind BURST_TAPS at the
 # decimations of burst_rates (default BURST_RATES), the squelch staying on the
 # first (default True), burst_taps its taps (default BURST_TAPS) and
 # burst_gain_log its offset in 1/256 dB, a number or a dict by decimation
-# (default BURST_GAIN_LOG), burst_gain_leak the leak of its second gain average
-# (default BURST_GAIN_LEAK, None for the gain average of the squelch)
+# (default BURST_GAIN_LOG)
 # event_delay: beats from the symbol of a REACQ or TRACK to the sample that
 # carries it
 # timeout_reacq: a search timeout raises REACQ "always", or only after
@@ -284,7 +286,6 @@ class Demodulator:
         self.burst_power = zeros()
         self.inband_previous = zeros(complex)
         self.inband_gain = np.full(count, np.nan)
-        self.burst_gain = np.full(count, np.nan)
 
         # derotator, decimator, filters
         self.freq = zeros()
@@ -471,15 +472,15 @@ class Demodulator:
             restart = np.isnan(self.inband_gain)
             if self.o.get("gain_restart", True):
                 restart |= empty
+            step = self.o.get("gain_step", GAIN_STEP_DB)
+            if step is not None:
+                drop = np.nan_to_num(self.inband_gain) - gain_log
+                if self.o.get("gain_step_rise", False):
+                    drop = np.abs(drop)
+                restart |= drop > step
             self.inband_gain = np.where(restart, gain_log, self.inband_gain)
             self.inband_gain += (gain_log - self.inband_gain) * self.o.get("gain_leak", GAIN_LEAK)
             gain_log = self.inband_gain
-        burst_gain_log = gain_log
-        burst_leak = self.o.get("burst_gain_leak", BURST_GAIN_LEAK)
-        if self.o.get("gain_average", True) and burst_leak:
-            self.burst_gain = np.where(restart, self.inband_gain, self.burst_gain)
-            self.burst_gain += (self.inband_gain - self.burst_gain) * burst_leak
-            burst_gain_log = self.burst_gain
         scale = 16.0 / 10.0 ** (gain_log / 10.0)
         referred = self.inband_power * scale
         if self.decimation == 1 and self.o["band_limit"]:
@@ -501,7 +502,7 @@ class Demodulator:
             offset = BURST_GAIN_LOG if offset is None else offset
             if isinstance(offset, dict):
                 offset = offset[self.decimation]
-            referred = self.burst_power * 16.0 / 10.0 ** (burst_gain_log / 10.0 + offset / 2560.0)
+            referred = self.burst_power * scale / 10.0 ** (offset / 2560.0)
             self.rssi_exact = np.where(self.burst_power > 0, 10 * np.log10(
                 np.maximum(referred, 1e-30) / (2 * FULL_SCALE ** 2)), -128.0)
         self.rssi = np.round(self.rssi_exact)

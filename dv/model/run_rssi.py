@@ -16,10 +16,13 @@ below). --neighbour adds a 9.6 kbaud data neighbour 10 dB above the burst,
 case: each burst then has its own power, drawn from the --levels range, and
 --opposite gives it a carrier offset u towards its neighbour and a clock
 offset within 100 ppm, while the neighbour carries u the other way from its
-own channel centre, so the two carriers lie 12.5 kHz - 2u apart. --read-b
+own channel centre, so the two carriers lie 12.5 kHz - 2u apart. --impulse
+puts one impulse of that many beats, 30 dB above the burst, at a random
+point of the preamble of each burst in place of the neighbour. --read-b
 reads RSSI from the in-band average B at 4.8 and 2.4 kbaud, as the squelch
-does, and --single-gain refers B2 through the gain average A alone, both for
-comparison. --enable instead reads noise from the enable on, with
+does, and --gain-samples and --no-gain-step change the time constant of the
+gain average and drop its restart on a drop of the gain, all for comparison.
+--enable instead reads noise from the enable on, with
 the gain average restarted on every sample whose B is zero and, for
 comparison, only at the enable.
 """
@@ -43,6 +46,8 @@ LEVELS = (-25.0, -40.0, -32.0)
 BATCH = 100
 NEIGHBOUR_ABOVE_DB = 10.0
 CLOCK_PPM = 100.0
+IMPULSE_ABOVE_DB = 30.0
+IMPULSE_SYMBOLS = (4.0, 28.0)    # impulse start within the preamble
 
 
 def bound(esn0):
@@ -87,9 +92,14 @@ def neighbour_trials(rate, count, esn0, seed, case):
     for trial, burst in enumerate(bursts):
         frame = sent[trial]
         noise = channel.noise_power(frame["level"], baud, esn0) if esn0 is not None else 0.0
-        adjacent = (channel.BAUD[case["rate"]], frame["level"] + NEIGHBOUR_ABOVE_DB,
-                    frame["side"], -frame["side"] * frame["u"])
-        i, q, _ = channel.synthesize(n, [burst], rng, noise, adjacent=adjacent)
+        adjacent, impulses = None, ()
+        if case["impulse"]:
+            centre = burst.centre(float(rng.uniform(*IMPULSE_SYMBOLS)))
+            impulses = [(int(round(centre)), case["impulse"], frame["level"] + IMPULSE_ABOVE_DB)]
+        else:
+            adjacent = (channel.BAUD[case["rate"]], frame["level"] + NEIGHBOUR_ABOVE_DB,
+                        frame["side"], -frame["side"] * frame["u"])
+        i, q, _ = channel.synthesize(n, [burst], rng, noise, impulses, adjacent)
         inputs[trial] = i + 1j * q
     return inputs, sent
 
@@ -178,10 +188,14 @@ def main():
                         help="carrier offset u towards the neighbour in Hz, LOW,HIGH")
     parser.add_argument("--length", type=int, default=4, help="payload bytes with --levels")
     parser.add_argument("--neighbour-rate", type=int, default=0, help="rate code of the neighbour")
+    parser.add_argument("--impulse", type=int, default=0,
+                        help="beats of an impulse in the preamble, in place of the neighbour")
     parser.add_argument("--read-b", action="store_true",
                         help="RSSI from B at 4.8 and 2.4 kbaud")
-    parser.add_argument("--single-gain", action="store_true",
-                        help="RSSI of B2 through the gain average A alone")
+    parser.add_argument("--gain-samples", type=int,
+                        help="time constant of the gain average in samples")
+    parser.add_argument("--no-gain-step", action="store_true",
+                        help="no restart of the gain average on a drop of the gain")
     parser.add_argument("--worst", type=int, default=0, help="list the worst frames")
     parser.add_argument("--enable", action="store_true",
                         help="mean RSSI error on noise by symbols after the enable")
@@ -190,17 +204,19 @@ def main():
     points = [None if p == "inf" else float(p) for p in args.esn0.split(",")]
     rates = [int(r) for r in args.rates.split(",")]
     options = dict(burst_rates=(1,)) if args.read_b else {}
-    if args.single_gain:
-        options["burst_gain_leak"] = None
+    if args.gain_samples:
+        options["gain_leak"] = 1.0 / args.gain_samples
+    if args.no_gain_step:
+        options["gain_step"] = None
     if args.enable:
         enable(args, rates, options)
         return
     case = None
     custom = (args.levels is not None or args.opposite is not None or args.length != 4
-              or args.neighbour_rate != 0)
+              or args.neighbour_rate != 0 or args.impulse != 0)
     if args.neighbour or custom:
         case = dict(custom=custom, levels=args.levels or (-25.0, -25.0), opposite=args.opposite,
-                    length=args.length, rate=args.neighbour_rate)
+                    length=args.length, rate=args.neighbour_rate, impulse=args.impulse)
     jobs = []
     for rate in rates:
         for esn0 in points:
