@@ -286,32 +286,33 @@ a band limit as sharp as that of b reads the preamble either later or lower
 against the noise, and the squelch would open later.
 
 The gain of the code is averaged as well, because the gain of one beat
-scatters around the mean gain of the samples that B holds. With g = 1541
-(floor(E / 2) + 2) - L, the gain of the AGC in 1/256 dB with the sign
+scatters around the mean gain of the samples that B and B2 hold. With g =
+1541 (floor(E / 2) + 2) - L, the gain of the AGC in 1/256 dB with the sign
 reversed, and g16 = floor((g + 8) / 16), the average A in 1/16 dB with 5
 fraction bits is
 
-    A' = A + g16 - floor(A / 32),
+    A' = A + floor((32 g16 - A + 32) / 64),
 
-a time constant of 32 samples. RSSI from B2 takes the gain through a
-second average A2 of A, in the same units,
-
-    A2' = A2 + floor((A' - A2 + 16) / 32),
-
-because b takes the gain of each beat 16 samples after A does and B2
-averages it over 64 samples. Beside a strong neighbour the gain of the AGC
-follows the neighbour's envelope, which A alone would let scatter RSSI by a
-third more (see the end of this section). A sample whose B is zero restarts
-A as A' = 32 g16 and A2 as A2' = A', and the sample of a clear is one of
-them. The restart keeps the gain of an empty AGC out of A and A2. After a
-clear P is zero, and input above -51 dBFS is blanked for 9 beats as a step
-(section 3.2), so the first samples carry the largest gain with z = 0. A and
-A2 then start from the gain of the first sample that enters B. On noise at
--40 dBFS at 9.6 kbaud (``python3 dv/model/run_rssi.py --enable``), RSSI
-reads 8.0 dB low 11 symbols after a clear, 3.3 dB low after 22 and within
-0.1 dB after 64, against 26.7 and 10.9 dB low after 11 and 22 symbols when
-the averages restart at the clear alone. The delay of b and the second
-average make RSSI rise later than the RSSI of B. The RSSI of a sample is B'
+the time constant of B and B2, 64 samples. Beside a strong neighbour the
+gain of the AGC follows the neighbour's envelope, and b takes the gain of
+each beat 16 samples after A does. An average of 32 samples would then let
+RSSI scatter by a third more (see the end of this section). A sample whose B
+is zero restarts A as A' = 32 g16, and the sample of a clear is one of them.
+A sample whose gain lies more than 6 dB below the average, A - 32 g16 >
+3072, restarts A in the same way. Over the preamble of a burst well above
+the noise the gain of the AGC drops by up to the signal-to-noise ratio, and
+without the restart about 4 % of the gain before the burst would remain in A
+at sync found, so a noise-free burst would read about 1.2 dB low. A rise of
+the gain does not restart A, because the AGC raises the gain for a sample or
+two where the envelope of a burst dips, at 2.4 kbaud by 12 dB and more. The
+restart on B keeps the gain of an empty AGC out of A. After a clear P is
+zero, and input above -51 dBFS is blanked for 9 beats as a step (section
+3.2), so the first samples carry the largest gain with z = 0. A then starts
+from the gain of the first sample that enters B. On noise at -40 dBFS at 9.6
+kbaud (``python3 dv/model/run_rssi.py --enable``), RSSI reads 6.4 dB low 11
+symbols after a clear, 2.5 dB low after 22 and within 0.1 dB after 64. The
+restart on a drop also takes the gain of the empty AGC out of A, so a
+restart at the clear alone reads the same. The RSSI of a sample is B'
 referred to the input through A', in units of 1/256 dB:
 
     RSSI = round((771 e + T(k) + floor(A' / 2) - C) / 256),
@@ -323,8 +324,8 @@ section 3.3 that E mod 2 and j select. The outer round() takes a half up.
 The result is saturated to -128 to 127, and B' = 0 reads -128. C is 19444 at
 9.6 kbaud and 20622 at 4.8 and 2.4 kbaud. This RSSI of B drives the
 squelch and is not an output. The RSSI output is formed in the same way
-from B2' in place of B' and A2' in place of A', with C = 14515 at 9.6
-kbaud, 14453 at 4.8 kbaud and 14430 at 2.4 kbaud. The value 19265 =
+from B2' in place of B', with C = 14476 at 9.6 kbaud, 14423 at 4.8 kbaud
+and 14410 at 2.4 kbaud. The value 19265 =
 round(2560 log10(4 x 2 x 2047^2)) takes the 6 fraction bits of B, the CIC
 gain of 1/4 in amplitude (1/16 in power) and the full scale into account.
 Full scale (0 dBFS) is the power of an input at I = Q = 2047.
@@ -338,17 +339,17 @@ alone and +0.61 dB on random data. At 4.8 and 2.4 kbaud C of B is larger
 by 1357 (5.30 dB), the gain of p on the preamble tail and sync word, which
 lies between +4.6 dB on the preamble tones and +5.6 dB on random data. The
 C of B2 is 19265 + c - 6 x 771, where 6 x 771 takes out the division of the
-power by 64. The correction c is -124, -186 and -209 at 9.6, 4.8 and 2.4
+power by 64. The correction c is -163, -216 and -229 at 9.6, 4.8 and 2.4
 kbaud. It is the sum of two terms. The first is the mean power gain of b
 behind the decimator of the rate on the signal that B2 holds at sync found,
 the preamble tail, the sync word and the first data symbols weighted by the
 time constant of B2: -0.30, -0.51 and -0.56 dB (-78, -131 and -144, printed
-by the generator). The second, -46, -55 and -65, takes out the mean bias
-of A2 at 10 dB Es/N0 on the model, which lags the drop of the AGC gain at
-the start of the burst. That drop is larger on a burst without noise, so
-such a burst reads 0.2 to 0.3 dB low. The band limit passes white noise
-with -0.49 dB, 0.19 dB below its gain on the signal at 9.6 kbaud, so a
-noisy channel reads slightly low there. The table L is listed below.
+by the generator). The second, -85 at every rate (-0.33 dB), takes out the
+mean bias of the gain average, measured on the model at 10 dB Es/N0. The
+gain of the AGC falls where the power of the channel rises, so B2 takes its
+largest samples at a gain below the mean. The band limit passes white noise
+with -0.49 dB, 0.19 dB below its gain on the signal at 9.6 kbaud, so a noisy
+channel reads slightly low there. The table L is listed below.
 
 ========  =====  =====  =====  =====  =====  =====  =====  =====
 E mod 2   j = 0  j = 1  j = 2  j = 3  j = 4  j = 5  j = 6  j = 7
@@ -367,16 +368,24 @@ the carrier before the estimate, whose outer tone b stops, and above it
 beside a strong neighbour, by about 4 dB ahead of a burst with a neighbour
 10 dB above the burst and about 8 dB on an idle channel with a neighbour 30
 dB above its noise (worked cases of the design review, section 7). At 4.8
-kbaud it reads 1.0 to 1.4 dB below the RSSI output beside a 9.6 kbaud
+kbaud it reads 1.2 to 1.6 dB below the RSSI output beside a 9.6 kbaud
 neighbour 10 dB above the burst. A clear zeroes B and B2 and closes the
-squelch. B, B2, A and A2 keep running in tracking mode.
+squelch. B, B2 and A keep running in tracking mode.
 
 A takes the gain of every sample, including samples that the AGC blanks or
 passes far below its level, because the side band does not mark them. An
 impulse of more than 8 beats in acquisition mode loads P with its level, and
 the samples after it pass at the gain of the impulse's level until P falls
-back. They add almost nothing to B and B2 but lower A for about 32 samples
-and A2 for about 64, so RSSI reads high over that time.
+back. Its gain lies far below A, so A restarts at it, and A then returns to
+the gain of the burst with its time constant of 64 samples, while RSSI reads
+high. One impulse 30 dB above a 9.6 kbaud burst at 15 dB Es/N0 that lands in
+the preamble leaves the header RSSI 4.0 dB high on average for 16 beats and
+4.9 dB for 40 beats (``python3 dv/model/run_rssi.py --bursts 300 --esn0 15
+--rates 0 --levels=-35,-35 --length 16 --impulse 16``), against 0.6 and 1.0
+dB with an average of 32 samples and no restart on a drop (``--gain-samples
+32 --no-gain-step``). An impulse of 6 beats is blanked whole and leaves P
+and RSSI unchanged (-0.09 dB). The bounds of the Mintaka-RX interface
+datasheet, section 6.4, do not cover such impulses.
 
 The error of RSSI at sync found against 10 log10(Ps + Pband) (section 6.4 of
 the Mintaka-RX interface datasheet) was measured on the floating-point model
@@ -390,26 +399,31 @@ row, 2 dB from 10 dB Es/N0 and 3 dB below.
 ====  ========  ============  =====  ====  ==============  =====  =======
 Rate  Es/N0     Frames        Mean   SD    Range           Bound  Outside
 ====  ========  ============  =====  ====  ==============  =====  =======
-9.6   No noise  1500 of 1500  -0.30  0.07  -0.56 to +0.06  2      0
-9.6   4         637 of 1500   -0.01  0.54  -2.11 to +1.72  3      0
-9.6   5         1043 of 1500  -0.06  0.49  -1.50 to +1.56  3      0
-9.6   7         1441 of 1500  +0.00  0.46  -1.54 to +1.67  3      0
-9.6   10        1500 of 1500  -0.01  0.33  -1.27 to +0.95  2      0
-4.8   No noise  1500 of 1500  -0.19  0.04  -0.26 to -0.03  2      0
-4.8   4         505 of 1500   -0.01  0.55  -1.75 to +1.79  3      0
-4.8   5         995 of 1500   -0.02  0.52  -1.74 to +1.43  3      0
-4.8   7         1462 of 1500  -0.02  0.47  -1.72 to +1.47  3      0
-4.8   10        1500 of 1500  +0.00  0.35  -1.22 to +1.16  2      0
-2.4   No noise  1500 of 1500  -0.27  0.04  -0.39 to -0.11  2      0
-2.4   4         479 of 1500   -0.01  0.59  -2.82 to +1.56  3      0
-2.4   5         920 of 1500   -0.03  0.53  -1.96 to +1.82  3      0
-2.4   7         1441 of 1500  -0.03  0.46  -1.72 to +1.39  3      0
-2.4   10        1498 of 1500  -0.02  0.34  -1.13 to +1.24  2      0
+9.6   No noise  1500 of 1500  +0.05  0.07  -0.17 to +0.34  2      0
+9.6   4         637 of 1500   +0.09  0.55  -2.05 to +1.91  3      0
+9.6   5         1043 of 1500  +0.02  0.50  -1.45 to +1.79  3      0
+9.6   7         1441 of 1500  +0.05  0.47  -1.57 to +1.67  3      0
+9.6   10        1500 of 1500  -0.02  0.34  -1.29 to +1.00  2      0
+4.8   No noise  1500 of 1500  +0.05  0.11  -0.20 to +0.31  2      0
+4.8   4         505 of 1500   +0.07  0.55  -1.69 to +2.12  3      0
+4.8   5         995 of 1500   +0.04  0.53  -1.71 to +1.51  3      0
+4.8   7         1462 of 1500  +0.03  0.48  -1.77 to +1.51  3      0
+4.8   10        1500 of 1500  +0.00  0.36  -1.14 to +1.21  2      0
+2.4   No noise  1500 of 1500  -0.10  0.10  -0.38 to +0.15  2      0
+2.4   4         479 of 1500   +0.04  0.60  -2.75 to +1.64  3      0
+2.4   5         920 of 1500   +0.02  0.54  -1.92 to +1.86  3      0
+2.4   7         1441 of 1500  +0.01  0.47  -1.62 to +1.39  3      0
+2.4   10        1498 of 1500  -0.01  0.34  -1.17 to +1.24  2      0
 ====  ========  ============  =====  ====  ==============  =====  =======
 
 Frames counts the delivered frames of those sent. Most of the spread is the
-product of the burst and the noise within its band over the time constant
-of B2, which no band limit removes.
+product of the burst and the noise within its band over the time constant of
+B2, which no band limit removes. At 20 and 30 dB Es/N0 (``--bursts 600
+--esn0 20,30``) the mean lies between -0.17 and +0.03 dB and every frame
+within -0.61 and +0.53 dB. Without the restart of A on a drop of the gain
+(``--bursts 1500 --esn0 inf --no-gain-step``), noise-free bursts read -1.26,
+-1.15 and -1.28 dB at 9.6, 4.8 and 2.4 kbaud, and 19 and 25 of 1500 frames
+lie outside the bound at 9.6 and 2.4 kbaud.
 
 Beside a neighbour 10 dB above the burst in the adjacent channel, 12.5 kHz
 away on alternate sides and sending random data behind the channelizer's
@@ -431,32 +445,35 @@ the frames whose header RSSI lies outside 2 dB.
 ====  ========  ==========  ============  =====  ====  ==============  =======
 Rate  Its rate  u (Hz)      Frames        Mean   SD    Range           Outside
 ====  ========  ==========  ============  =====  ====  ==============  =======
-9.6   9.6       None        3579 of 4500  +0.07  0.35  -1.61 to +1.16  0
-9.6   9.6       350 to 700  3471 of 4500  +0.09  0.36  -1.25 to +1.55  0
-9.6   9.6       700 to 750  1024 of 1500  +0.15  0.37  -1.22 to +1.32  0
-4.8   9.6       None        755 of 1500   +0.08  0.36  -1.01 to +1.16  0
-4.8   9.6       350 to 700  287 of 1500   +0.04  0.36  -1.01 to +1.05  0
-4.8   9.6       700 to 750  161 of 1500   +0.01  0.32  -0.79 to +0.72  0
-4.8   4.8       None        1498 of 1500  +0.06  0.35  -1.11 to +1.16  0
-4.8   4.8       350 to 700  1500 of 1500  +0.06  0.34  -1.09 to +1.04  0
-2.4   9.6       None        1500 of 1500  +0.09  0.35  -1.14 to +1.41  0
-2.4   9.6       350 to 700  1499 of 1500  +0.04  0.36  -1.19 to +1.48  0
-2.4   9.6       700 to 750  1498 of 1500  +0.01  0.35  -1.37 to +1.18  0
-2.4   2.4       None        1500 of 1500  +0.09  0.35  -1.06 to +1.26  0
-2.4   2.4       350 to 700  1498 of 1500  +0.02  0.36  -1.13 to +1.05  0
+9.6   9.6       None        3579 of 4500  +0.16  0.36  -1.27 to +1.32  0
+9.6   9.6       350 to 700  3471 of 4500  +0.18  0.37  -1.16 to +1.63  0
+9.6   9.6       700 to 750  1024 of 1500  +0.25  0.39  -1.19 to +1.35  0
+4.8   9.6       None        755 of 1500   +0.15  0.37  -1.11 to +1.19  0
+4.8   9.6       350 to 700  287 of 1500   +0.11  0.38  -0.87 to +1.12  0
+4.8   9.6       700 to 750  161 of 1500   +0.09  0.34  -0.73 to +0.96  0
+4.8   4.8       None        1498 of 1500  +0.06  0.36  -1.07 to +1.31  0
+4.8   4.8       350 to 700  1500 of 1500  +0.06  0.34  -1.03 to +1.13  0
+2.4   9.6       None        1500 of 1500  +0.12  0.37  -1.19 to +1.35  0
+2.4   9.6       350 to 700  1499 of 1500  +0.07  0.37  -1.14 to +1.85  1
+2.4   9.6       700 to 750  1498 of 1500  +0.04  0.36  -1.39 to +1.38  0
+2.4   2.4       None        1500 of 1500  +0.09  0.35  -1.02 to +1.33  0
+2.4   2.4       350 to 700  1498 of 1500  +0.02  0.36  -1.07 to +1.09  0
 ====  ========  ==========  ============  =====  ====  ==============  =======
 
-Referred through A alone (``--single-gain``), the first two rows scatter
-with a standard deviation of 0.47 and 0.45 dB, up to +2.08 dB, and 5 and 3
-frames read outside the bound. Read from B (``--read-b``), the 4.8 kbaud
-rows beside a 9.6 kbaud neighbour without and with offsets read -0.94 and
--1.32 dB on average, down to -3.15 dB, with 26 of 755 and 43 of 287 frames
-outside the bound. At 2.4 kbaud, where the decimator stops more of the
-neighbour, B reads -0.04 and -0.18 dB with no frame outside.
+The frame outside at 2.4 kbaud reads +1.85 dB before rounding and +2.06 dB
+in the header. With an average of 32 samples and no restart on a drop
+(``--gain-samples 32 --no-gain-step``), the same frame reads +2.10 dB, and
+the first two rows read +0.37 dB on average with a standard deviation of
+0.47 and 0.45 dB, up to +2.24 dB, with 6 and 5 frames outside the bound.
+Read from B (``--read-b``), the 4.8 kbaud rows beside a 9.6 kbaud neighbour
+without and with offsets read -1.07 and -1.46 dB on average, down to -3.24
+dB, with 50 of 755 and 56 of 287 frames outside the bound. At 2.4 kbaud,
+where the decimator stops more of the neighbour, B reads -0.10 and -0.24 dB
+with no frame outside.
 
 On a burst at 10 dB Eb/N0, B rises about 9 dB above the noise at every
 rate. With SQ_LEVEL set 3 dB above the RSSI of the noise alone, the squelch
-opens within 8 symbols of the preamble at 9.6 and 4.8 kbaud and within 15
+opens within 9 symbols of the preamble at 9.6 and 4.8 kbaud and within 16
 symbols at 2.4 kbaud, where the gain average follows the attack of the AGC
 over more of the preamble, and stays shut on the noise (section 10.3).
 
@@ -2132,9 +2149,9 @@ such bursts are listed below.
 ====  ===============  =================  =============  =============  =============
 Rate  Noise RSSI dBFS  Open on noise (%)  Bursts opened  Median symbol  Latest symbol
 ====  ===============  =================  =============  =============  =============
-9.6   -33              0.0000             100 of 100     3.0            6.0
-4.8   -33              0.0000             100 of 100     3.1            6.3
-2.4   -33              0.0000             100 of 100     4.2            14.3
+9.6   -33              0.0000             100 of 100     3.8            7.3
+4.8   -33              0.0000             100 of 100     3.4            8.3
+2.4   -33              0.0000             100 of 100     4.6            15.3
 ====  ===============  =================  =============  =============  =============
 
 10.4 Adjacent channels

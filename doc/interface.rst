@@ -626,33 +626,33 @@ receives no more beats stays pending.
 RSSI is the mean power of the channel within the occupied band of section
 6.4 (1.25 Rs), signal and noise alike, referred to the input in dBFS. The
 power is averaged with a time constant of 16 symbols behind a band limit
-that delays it by 4 symbols, and the gain of the AGC is averaged twice in
-turn, each time with a time constant of 8 symbols. The averages start again
-when the channel is cleared or enabled, so on noise RSSI reads about 8 dB
-below its final value 11 symbols after the enable, 3 dB below after 22 and
-within 0.1 dB after 64 (Mintaka-RX demodulation algorithm, section 3.4).
-RSSI is given in 1 dB units and saturates at -128 and 127. ``STATUS.RSSI``
-shows RSSI at the last symbol, and the header RSSI is the RSSI at sync
-found.
+that delays it by 4 symbols, and the gain of the AGC is averaged with the
+same time constant. The gain average starts again at a gain more than 6 dB
+below it. The averages start again when the channel is cleared or enabled,
+so on noise RSSI reads about 6 dB below its final value 11 symbols after the
+enable, 2.5 dB below after 22 and within 0.1 dB after 64 (Mintaka-RX
+demodulation algorithm, section 3.4). RSSI is given in 1 dB units and
+saturates at -128 and 127. ``STATUS.RSSI`` shows RSSI at the last symbol,
+and the header RSSI is the RSSI at sync found.
 
-The squelch follows a second reading of the same power, which no register
-shows. It is taken behind the shorter band limit of the carrier estimator at
-9.6 kbaud and with a lag-one term at 4.8 and 2.4 kbaud, with the gain
-averaged once. On a constant input it reads about 10 log10(1 - (63/64)^n)
-dB below its final value n samples (at 4 sps) after the first sample that
-the AGC passes, which is 4 dB below after 8 symbols and 2 dB below after 16.
-The squelch opens at a 4-sps sample whose reading is -SQ_LEVEL or more and
-closes at one whose reading is -SQ_LEVEL - 3 or less, and
-``STATUS.SQ_OPEN`` shows it at the last symbol. The reading lies close to
-RSSI on noise and on a burst alone. At 9.6 kbaud it lies about 2 dB above
-RSSI on a preamble 1.2 kHz off the carrier before the carrier estimate, and
-above RSSI beside a strong neighbour in the adjacent channel: about 4 dB on
-the noise ahead of a burst with a neighbour 10 dB above the burst, and about
-8 dB on an idle channel with a neighbour 30 dB above its noise (worked cases
-of the design review, section 7). At 4.8 kbaud it lies 1.0 to 1.4 dB below
-RSSI beside a 9.6 kbaud neighbour 10 dB above the burst. SQ_LEVEL is
-therefore set from the RSSI of the idle channel with its neighbours silent,
-and at 9.6 kbaud a neighbour's leakage can hold the squelch open.
+The squelch follows a second reading of the same power through the same gain
+average, which no register shows. It is taken behind the shorter band limit
+of the carrier estimator at 9.6 kbaud and with a lag-one term at 4.8 and 2.4
+kbaud. On a constant input it reads about 10 log10(1 - (63/64)^n) dB below
+its final value n samples (at 4 sps) after the first sample that the AGC
+passes, which is 4 dB below after 8 symbols and 2 dB below after 16. The
+squelch opens at a 4-sps sample whose reading is -SQ_LEVEL or more and
+closes at one whose reading is -SQ_LEVEL - 3 or less, and ``STATUS.SQ_OPEN``
+shows it at the last symbol. The reading lies close to RSSI on noise and on
+a burst alone. At 9.6 kbaud it lies about 2 dB above RSSI on a preamble 1.2
+kHz off the carrier before the carrier estimate, and above RSSI beside a
+strong neighbour in the adjacent channel: about 4 dB on the noise ahead of a
+burst with a neighbour 10 dB above the burst, and about 8 dB on an idle
+channel with a neighbour 30 dB above its noise (worked cases of the design
+review, section 7). At 4.8 kbaud it lies 1.2 to 1.6 dB below RSSI beside a
+9.6 kbaud neighbour 10 dB above the burst. SQ_LEVEL is therefore set from
+the RSSI of the idle channel with its neighbours silent, and at 9.6 kbaud a
+neighbour's leakage can hold the squelch open.
 
 A channel is busy from the first symbol at which its squelch is open, a run
 of alternating decisions is seen or a carrier estimate is taken, until its
