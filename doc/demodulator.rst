@@ -298,8 +298,9 @@ gain of the AGC follows the neighbour's envelope, and b takes the gain of
 each beat 16 samples after A does. An average of 32 samples would then let
 RSSI scatter by a third more (see the end of this section). A sample whose B
 is zero restarts A as A' = 32 g16, and the sample of a clear is one of them.
-A sample whose gain lies more than 6 dB below the average, A - 32 g16 >
-3072, restarts A in the same way. Over the preamble of a burst well above
+A sample whose gain lies more than 6 dB below the average, 32 g16 - A >
+3072 (g carries the gain with its sign reversed), restarts A in the same
+way. Over the preamble of a burst well above
 the noise the gain of the AGC drops by up to the signal-to-noise ratio, and
 without the restart about 4 % of the gain before the burst would remain in A
 at sync found, so a noise-free burst would read about 1.2 dB low. A rise of
@@ -514,9 +515,10 @@ Parameter              Default   Meaning
                                  samples), with a rounded step. Equal to
                                  ``GAIN_SHIFT`` it gives the truncated step
                                  A' = A + g16 - floor(A / 2^GAIN_SHIFT)
-``GAIN_JUMP``          3072      A restarts when 2^GAIN_SHIFT g16 lies more
-                                 than this from A (6 dB at 5 fraction bits).
-                                 0 turns the restart off
+``GAIN_JUMP``          3072      A restarts when 2^GAIN_SHIFT g16 exceeds A
+                                 by more than this, a drop of the gain of
+                                 6 dB at 5 fraction bits. 0 turns the
+                                 restart off
 ``LAG``                1         1 builds the lag-one term
 ``BAND``               1         1 builds B2, from which RSSI is read at every
                                  rate

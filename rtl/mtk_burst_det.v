@@ -390,9 +390,11 @@ module mtk_burst_det #(
   // constant of 2^GAIN_LEAK_SHIFT samples. It restarts from the sample's own
   // gain whenever B is zero, a clear included, because the AGC blanks the
   // first beats after a clear as a step and the gain of its empty P on those
-  // beats must not enter A. It also restarts when the gain lies more than
-  // GAIN_JUMP from A, because the step of the AGC at the start of a burst
-  // would otherwise stay in A until sync found.
+  // beats must not enter A. It also restarts when the gain drops by more
+  // than GAIN_JUMP below A (g16 rises, its sign being reversed), because the
+  // step of the AGC at the start of a burst would otherwise stay in A until
+  // sync found. A rise never restarts it, because the AGC lifts the gain for
+  // a sample or two where the envelope of a burst dips.
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [SUM_W-1:0] gain_now_rounded = (gain_now_reg + 18'sd8) >>> 4;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -428,9 +430,8 @@ module mtk_burst_det #(
 
     if (GAIN_JUMP != 0) begin : g_gain_jump
       localparam signed [GAIN_AVG_W:0] GAIN_JUMP_HIGH = GAIN_JUMP;
-      localparam signed [GAIN_AVG_W:0] GAIN_JUMP_LOW = -GAIN_JUMP;
 
-      assign gain_jump = (gain_difference > GAIN_JUMP_HIGH) || (gain_difference < GAIN_JUMP_LOW);
+      assign gain_jump = (gain_difference > GAIN_JUMP_HIGH);
     end else begin : g_no_gain_jump
       assign gain_jump = 1'b0;
     end

@@ -166,13 +166,13 @@ module mtk_burst_det_checker #(
   else $error("mtk_burst_det: squelch changed inside the hysteresis at %0t", $time);
 
   // A moves towards the sample's gain and never past it, and takes it on a
-  // restart, when B is zero or the gain lies more than GAIN_JUMP from A. A
+  // restart, when B is zero or the gain drops more than GAIN_JUMP below A. A
   // row that B left empty may hold no A at all, as after a clear.
   wire signed [GAIN_AVG_W:0] old_gain = $signed(gain_avg);
   wire signed [GAIN_AVG_W:0] target_gain = $signed(gain_target);
   wire signed [GAIN_AVG_W:0] new_gain = $signed(gain_next);
   wire signed [GAIN_AVG_W:0] gain_distance = target_gain - old_gain;
-  wire gain_jump = (GAIN_JUMP != 0) && (gain_distance > GAIN_JUMP || gain_distance < -GAIN_JUMP);
+  wire gain_jump = (GAIN_JUMP != 0) && (gain_distance > GAIN_JUMP);
 
   a_gain_between :
   assert property (gain_update && !avg_empty |=> (new_gain >= old_gain && new_gain <= target_gain) ||

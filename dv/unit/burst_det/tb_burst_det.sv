@@ -295,9 +295,8 @@ module tb_burst_det #(
     end else if (model_avg[ch] == 0) begin
       // A restarts on a sample whose B is zero
       gain_avg = gain_now << GAIN_SHIFT;
-    end else if (GAIN_JUMP != 0 && ((gain_now << GAIN_SHIFT) - model_gain_avg[ch] > GAIN_JUMP ||
-                                    (gain_now << GAIN_SHIFT) - model_gain_avg[ch] < -GAIN_JUMP)) begin
-      // and on a step of the gain
+    end else if (GAIN_JUMP != 0 && (gain_now << GAIN_SHIFT) - model_gain_avg[ch] > GAIN_JUMP) begin
+      // and on a drop of the gain (g16 rises)
       gain_avg = gain_now << GAIN_SHIFT;
       gain_jumps++;
     end else if (GAIN_LEAK_SHIFT == GAIN_SHIFT) begin
