@@ -127,6 +127,7 @@ module mtk_fll_timing #(
   wire [   CH_W-1:0] channel = tag_reg[`MTK_TAG_CH];
   wire               clear = tag_reg[`MTK_TAG_CLR];
   wire               reacquire = tag_reg[`MTK_TAG_REACQ];
+  wire               track = tag_reg[`MTK_TAG_TRACK];
 
   // ==========================================================================
   // Timing bank
@@ -194,6 +195,12 @@ module mtk_fll_timing #(
   // ==========================================================================
   // FLL error and timing loop
   // ==========================================================================
+  // The proportional path runs while the estimator waits and holds in SETTLE.
+  // The integrator holds whenever the estimator is busy, because on noise
+  // alone it would random-walk. Tracking gains apply from the estimate on.
+  wire               timing_tracking = track || !est_busy_reg;
+  wire               proportional_hold = est_settle_reg || est_valid_reg;
+  wire               integral_hold = est_busy_reg || est_valid_reg;
   wire [  FLL_W-1:0] fll_correction;
   wire [PHASE_W-1:0] phase_next;
   wire               wrap_next;
@@ -205,32 +212,33 @@ module mtk_fll_timing #(
       .INT_W  (INT_W),
       .POWER_W(POWER_W)
   ) u_timing_loop (
-      .clk            (clk),
-      .stage          (stage),
-      .track          (tag_reg[`MTK_TAG_TRACK]),
-      .rate           (tag_reg[`MTK_TAG_RATE]),
-      .error_hold     (est_busy_reg || est_valid_reg),
-      .narrow_a_i     (narrow_a_i_reg),
-      .narrow_a_q     (narrow_a_q_reg),
-      .narrow_b_i     (narrow_b_i_reg),
-      .narrow_b_q     (narrow_b_q_reg),
-      .phase          (phase),
-      .integrator     (integrator),
-      .power          (power),
-      .fll_correction (fll_correction),
-      .phase_next     (phase_next),
-      .wrap_next      (wrap_next),
-      .integrator_next(integrator_next),
-      .power_next     (power_next)
+      .clk              (clk),
+      .stage            (stage),
+      .tracking         (timing_tracking),
+      .rate             (tag_reg[`MTK_TAG_RATE]),
+      .proportional_hold(proportional_hold),
+      .integral_hold    (integral_hold),
+      .narrow_a_i       (narrow_a_i_reg),
+      .narrow_a_q       (narrow_a_q_reg),
+      .narrow_b_i       (narrow_b_i_reg),
+      .narrow_b_q       (narrow_b_q_reg),
+      .phase            (phase),
+      .integrator       (integrator),
+      .power            (power),
+      .fll_correction   (fll_correction),
+      .phase_next       (phase_next),
+      .wrap_next        (wrap_next),
+      .integrator_next  (integrator_next),
+      .power_next       (power_next)
   );
 
   // ==========================================================================
   // Correction of the sample
   // ==========================================================================
-  // The FLL is held while the carrier estimator is busy, and the estimate
-  // replaces the FLL correction of the sample that brings it.
+  // The FLL is held while the carrier estimator is busy and in tracking,
+  // and the estimate replaces the FLL correction of the sample that brings it.
   wire [FLL_W-1:0] correction = est_valid_reg ? est_freq_reg :
-                                est_busy_reg ? {FLL_W{1'b0}} : fll_correction;
+                                (est_busy_reg || track) ? {FLL_W{1'b0}} : fll_correction;
 
   // ==========================================================================
   // Interpolator

@@ -13,9 +13,10 @@ module mtk_timing_loop #(
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [              16:0] stage,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                      track,
+    input  wire                      tracking,
     input  wire [   `MTK_RATE_W-1:0] rate,
-    input  wire                      error_hold,
+    input  wire                      proportional_hold,
+    input  wire                      integral_hold,
     input  wire [   `MTK_FILT_W-1:0] narrow_a_i,
     input  wire [   `MTK_FILT_W-1:0] narrow_a_q,
     input  wire [   `MTK_FILT_W-1:0] narrow_b_i,
@@ -51,7 +52,6 @@ module mtk_timing_loop #(
   // Error scaling, as right shifts of 4 Im(A conj(B)), narrow pair
   localparam FLL_SCALE = 13;
   localparam FLL_GAIN_ACQ = 3;
-  localparam FLL_GAIN_TRACK = 3;
   localparam FLL_SPLIT = 13;
   localparam FLL_HIGH_W = PROD_W + 1 - FLL_SPLIT;
 
@@ -246,9 +246,8 @@ module mtk_timing_loop #(
   reg [SHIFT_W-1:0] fll_drop_reg;
   reg [2:0] fll_half_reg;
   reg [SHIFT_W-1:0] rate_shift;
-  wire [SHIFT_W-1:0] fll_gain = track ? FLL_GAIN_TRACK[SHIFT_W-1:0] : FLL_GAIN_ACQ[SHIFT_W-1:0];
-  wire [SHIFT_W-1:0] fll_drop = FLL_SCALE[SHIFT_W-1:0] + fll_gain + rate_shift - 5'd2 -
-      FLL_SPLIT[SHIFT_W-1:0];
+  wire [SHIFT_W-1:0] fll_drop = FLL_SCALE[SHIFT_W-1:0] + FLL_GAIN_ACQ[SHIFT_W-1:0] + rate_shift -
+      5'd2 - FLL_SPLIT[SHIFT_W-1:0];
 
   always @(*) begin
     case (rate)
@@ -441,7 +440,8 @@ module mtk_timing_loop #(
   reg rotated_carry_reg;
   reg [ERR_W-1:0] rotated_high0_reg;
   reg [ERR_W-1:0] rotated_high1_reg;
-  reg signed [ERR_W-1:0] error_reg;
+  reg signed [ERR_W-1:0] proportional_error_reg;
+  reg signed [ERR_W-1:0] integral_error_reg;
 
   wire [ERR_SHIFT:0] rotated_low = {1'b0, mult0_p[ERR_SHIFT-1:0]} +
       {1'b0, ~mult1_p[ERR_SHIFT-1:0]} + {{ERR_SHIFT{1'b0}}, 1'b1};
@@ -454,10 +454,10 @@ module mtk_timing_loop #(
       rotated_high0_reg <= mult0_p[ERR_SHIFT+:ERR_W];
       rotated_high1_reg <= mult1_p[ERR_SHIFT+:ERR_W];
     end
-    // The error is zero while the carrier estimator is busy and on the
-    // sample that presets the loop
+    // Proportional and integral paths take separately gated copies
     if (stage[11]) begin
-      error_reg <= error_hold ? {ERR_W{1'b0}} : rotated;
+      proportional_error_reg <= proportional_hold ? {ERR_W{1'b0}} : rotated;
+      integral_error_reg     <= integral_hold ? {ERR_W{1'b0}} : rotated;
     end
   end
 
@@ -466,11 +466,16 @@ module mtk_timing_loop #(
   // ==========================================================================
   localparam ACC_W = INT_W + 1;
 
-  wire signed [KP_W-1:0] error_wide = {{(KP_W - ERR_W) {error_reg[ERR_W-1]}}, error_reg};
-  wire signed [KP_W-1:0] kp_next = track ? (error_wide <<< KP_TRACK) : (error_wide <<< KP_ACQ);
-  wire signed [ACC_W-1:0] ki_step = track ?
-      ({{(ACC_W - ERR_W) {error_reg[ERR_W-1]}}, error_reg} <<< KI_TRACK) :
-      ({{(ACC_W - ERR_W) {error_reg[ERR_W-1]}}, error_reg} <<< KI_ACQ);
+  wire signed [KP_W-1:0] proportional_wide = {
+    {(KP_W - ERR_W) {proportional_error_reg[ERR_W-1]}}, proportional_error_reg
+  };
+  wire signed [ACC_W-1:0] integral_wide = {
+    {(ACC_W - ERR_W) {integral_error_reg[ERR_W-1]}}, integral_error_reg
+  };
+  wire signed [KP_W-1:0] kp_next = tracking ? (proportional_wide <<< KP_TRACK) :
+      (proportional_wide <<< KP_ACQ);
+  wire signed [ACC_W-1:0] ki_step = tracking ? (integral_wide <<< KI_TRACK) :
+      (integral_wide <<< KI_ACQ);
   wire signed [ACC_W-1:0] integrator_sum = {integrator[INT_W-1], integrator} + ki_step;
 
   reg signed [KP_W-1:0] kp_reg;

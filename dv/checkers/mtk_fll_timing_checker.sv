@@ -24,6 +24,8 @@ module mtk_fll_timing_checker (
     input wire                   hist_wr_en,
     input wire [  `MTK_CH_W-1:0] hist_addr,
     input wire [`MTK_FLLH_W-1:0] hist_data,
+    input wire [           23:0] integrator,
+    input wire [           23:0] integrator_next,
     input wire                   fll_rd_en,
     input wire [  `MTK_CH_W-1:0] fll_rd_channel
 );
@@ -87,6 +89,19 @@ module mtk_fll_timing_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       s_valid && s_est_busy |-> ##HIST_FIRST hist_data[`MTK_FLLH_ERR0] == '0)
   else $error("mtk_fll_timing: correction while the estimator is busy at %0t", $time);
+
+  a_track_zero_correction :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_valid && s_tag[`MTK_TAG_TRACK] && !s_est_valid |-> ##HIST_FIRST
+      hist_data[`MTK_FLLH_ERR0] == '0)
+  else $error("mtk_fll_timing: FLL correction in tracking at %0t", $time);
+
+  // The timing integrator holds while the estimator is busy and on the
+  // sample of the estimate
+  a_integrator_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_valid && (s_est_busy || s_est_valid) |-> ##WRITE_BACK integrator_next == integrator)
+  else $error("mtk_fll_timing: timing integrator moved while the estimator is busy at %0t", $time);
 
   // Side band: SETTLE of the sample with a zero symbol, and the burst
   // detector's SQ and RSSI of the same sample
@@ -230,26 +245,28 @@ module mtk_fll_timing_checker (
 endmodule
 
 bind mtk_fll_timing mtk_fll_timing_checker u_fll_timing_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .s_valid       (s_valid),
-    .s_tag         (s_tag),
-    .s_side        (s_side),
-    .s_sq          (s_sq),
-    .s_rssi        (s_rssi),
-    .s_est_valid   (s_est_valid),
-    .s_est_busy    (s_est_busy),
-    .s_est_settle  (s_est_settle),
-    .m_valid       (m_valid),
-    .m_tag         (m_tag),
-    .m_side        (m_side),
-    .m_i           (m_i),
-    .m_q           (m_q),
-    .bank_wr_en    (stage[WRITE_STAGE]),
-    .hist_pending  (hist_pending_reg),
-    .hist_wr_en    (hist_wr_en),
-    .hist_addr     (hist_addr_reg),
-    .hist_data     (hist_data_reg),
-    .fll_rd_en     (fll_rd_en),
-    .fll_rd_channel(fll_rd_channel)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .s_valid        (s_valid),
+    .s_tag          (s_tag),
+    .s_side         (s_side),
+    .s_sq           (s_sq),
+    .s_rssi         (s_rssi),
+    .s_est_valid    (s_est_valid),
+    .s_est_busy     (s_est_busy),
+    .s_est_settle   (s_est_settle),
+    .m_valid        (m_valid),
+    .m_tag          (m_tag),
+    .m_side         (m_side),
+    .m_i            (m_i),
+    .m_q            (m_q),
+    .bank_wr_en     (stage[WRITE_STAGE]),
+    .hist_pending   (hist_pending_reg),
+    .hist_wr_en     (hist_wr_en),
+    .hist_addr      (hist_addr_reg),
+    .hist_data      (hist_data_reg),
+    .integrator     (integrator),
+    .integrator_next(integrator_next),
+    .fll_rd_en      (fll_rd_en),
+    .fll_rd_channel (fll_rd_channel)
 );

@@ -94,10 +94,13 @@ FREQ_UNIT = BEAT_RATE / 65536.0
 # section 10.1 gives 0.02 as the 99th percentile
 PULLIN_RESIDUAL = 0.02
 
-# Exact cases: seed, channels, samples per channel, share of random words
+# Exact cases: seed, channels, samples per channel, share of random words,
+# range of the samples in WAIT ahead of an estimate, and the chances per
+# sample of a clear, of a clear or REACQ, and of TRACK
 EXACT_CASES = {
-    "exact_mixed.txt": (41, 4, 1400, 0.08),
-    "exact_clean.txt": (42, 2, 1600, 0.0),
+    "exact_mixed.txt": (41, 4, 1400, 0.08, (20, 120), (0.004, 0.012, 0.004)),
+    "exact_clean.txt": (42, 2, 1600, 0.0, (20, 120), (0.004, 0.012, 0.004)),
+    "exact_long_wait.txt": (43, 2, 2400, 0.0, (150, 500), (0.0005, 0.0015, 0.001)),
 }
 EXACT_FIELDS = ("ch clr reacq track rate sidx gen "
                 "mf_i mf_q a_i a_q b_i b_q "
@@ -344,10 +347,10 @@ def model_sample(state, s):
     a = (s["a_i"], s["a_q"])
     b = (s["b_i"], s["b_q"])
 
-    # Correction and history row
+    # Correction and history row, held while busy and in tracking
     if s["est_valid"]:
         correction = saturate(s["est_freq"], ENTRY_W)
-    elif s["est_busy"]:
+    elif s["est_busy"] or s["track"]:
         correction = 0
     else:
         correction = fll_correction(a, b, s["rate"])
@@ -356,13 +359,15 @@ def model_sample(state, s):
                | ((state.prev[0] & mask) << 18) | (correction & mask))
     state.prev = [correction, state.prev[0]]
 
-    # Loop
+    # Loop: the proportional path holds in SETTLE and at the estimate, the
+    # integrator whenever the estimator is busy, and the tracking gains
+    # apply with TRACK or once the estimator is no longer busy
     error = timing_error(state, a, b)
-    if s["est_busy"] or s["est_valid"]:
-        error = 0
-    track = s["track"]
-    state.integ = saturate(state.integ + (error << KI[track]), 24)
-    total = state.theta + (1 << 22) + (error << KP[track]) + (state.integ >> 8)
+    proportional = 0 if s["est_settle"] or s["est_valid"] else error
+    integral = 0 if s["est_busy"] or s["est_valid"] else error
+    tracking = int(bool(s["track"] or not s["est_busy"]))
+    state.integ = saturate(state.integ + (integral << KI[tracking]), 24)
+    total = state.theta + (1 << 22) + (proportional << KP[tracking]) + (state.integ >> 8)
     assert total >= 0
     state.theta = total % (1 << PHASE_W)
     state.wrap = int(total >= (1 << PHASE_W))
@@ -386,7 +391,7 @@ def model_sample(state, s):
     return m_valid, m_i, m_q, side, history
 
 
-def exact_case(path, seed, channels, samples, random_share, tap_table):
+def exact_case(path, seed, channels, samples, random_share, wait_range, chances, tap_table):
     rng = np.random.default_rng(seed)
     streams = []
     for ch in range(channels):
@@ -407,7 +412,7 @@ def exact_case(path, seed, channels, samples, random_share, tap_table):
     track = [0] * channels
     rate = [ch % 3 for ch in range(channels)]
     # Estimator per channel: samples to the estimate, then SETTLE
-    est_wait = [int(rng.integers(20, 120)) for _ in range(channels)]
+    est_wait = [int(rng.integers(*wait_range)) for _ in range(channels)]
     est_settle = [0] * channels
     est_idle = [False] * channels
     lines = ["# " + EXACT_FIELDS]
@@ -421,18 +426,18 @@ def exact_case(path, seed, channels, samples, random_share, tap_table):
         count[ch] += 1
         done += 1
         draw = rng.uniform()
-        clr = int(n == 0 or draw < 0.004)
-        reacq = int(not clr and draw < 0.012)
+        clr = int(n == 0 or draw < chances[0])
+        reacq = int(not clr and draw < chances[1])
         if clr:
             gen[ch] = (gen[ch] + 1) % 16
             sidx[ch] = 0
         if clr or reacq:
             track[ch] = 0
             if clr or est_idle[ch] or est_settle[ch] > 0:
-                est_wait[ch] = int(rng.integers(20, 120))
+                est_wait[ch] = int(rng.integers(*wait_range))
             est_settle[ch] = 0
             est_idle[ch] = False
-        elif not track[ch] and rng.uniform() < 0.004:
+        elif not track[ch] and rng.uniform() < chances[2]:
             track[ch] = 1
         if track[ch] and not est_idle[ch]:
             est_idle[ch] = True
@@ -507,8 +512,9 @@ def main():
     fll_cases(tap_table, args.out)
     for name, (offsets, noise, seed, neighbour) in PULLIN_CASES.items():
         pullin_beats(os.path.join(args.out, name), offsets, noise, seed, neighbour)
-    for name, (seed, channels, samples, share) in EXACT_CASES.items():
-        exact_case(os.path.join(args.out, name), seed, channels, samples, share, tap_table)
+    for name, (seed, channels, samples, share, wait_range, chances) in EXACT_CASES.items():
+        exact_case(os.path.join(args.out, name), seed, channels, samples, share, wait_range,
+                   chances, tap_table)
 
 
 if __name__ == "__main__":

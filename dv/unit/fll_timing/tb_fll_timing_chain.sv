@@ -26,6 +26,7 @@ module tb_fll_timing_chain #(
   integer nsym;
   integer preamble;
   integer track_at;
+  integer idle_at;
   integer reacq_at;
   integer rate;
   integer relock_syms;
@@ -85,6 +86,13 @@ module tb_fll_timing_chain #(
       .m_narrow_b_q(f_out[5])
   );
 
+  // Carrier estimator as the unit sees it: in WAIT from the clear up to
+  // IDLE_AT symbols, where an estimate that keeps the loop's own timing and
+  // carrier is taken to land, and from a reacquire up to TRACK.
+  wire [`MTK_SIDX_W-1:0] f_sidx = f_tag[`MTK_TAG_SIDX];
+  wire est_busy = !f_tag[`MTK_TAG_TRACK] &&
+      (f_sidx < 4 * idle_at || (reacq_at > 0 && f_sidx >= 4 * reacq_at));
+
   mtk_fll_timing #(
       .NUM_CHANNELS(NUM_CHANNELS)
   ) dut (
@@ -104,7 +112,7 @@ module tb_fll_timing_chain #(
       .s_est_valid   (1'b0),
       .s_est_freq    ({`MTK_EST_W{1'b0}}),
       .s_est_theta   ({`MTK_EST_THETA_W{1'b0}}),
-      .s_est_busy    (1'b0),
+      .s_est_busy    (est_busy),
       .s_est_settle  (1'b0),
       .fll_rd_en     (fll_rd_en),
       .fll_rd_channel(fll_rd_channel),
@@ -226,11 +234,14 @@ module tb_fll_timing_chain #(
   reg                     read_pending = 1'b0;
   reg     [`MTK_CH_W-1:0] read_channel;
 
-  // FLL corrections after the first 50 symbols, read like the derotator
+  // FLL corrections after the first 50 symbols and ahead of TRACK, which
+  // holds them at zero, read like the derotator
   always @(posedge clk) begin
     read_pending <= fll_rd_en;
     read_channel <= fll_rd_channel;
-    if (read_pending && fll_rd_data[`MTK_FLLH_SIDX] >= 200) begin
+    if (read_pending && fll_rd_data[`MTK_FLLH_SIDX] >= 200 &&
+        fll_rd_data[`MTK_FLLH_SIDX] >= 4 * idle_at &&
+        fll_rd_data[`MTK_FLLH_SIDX] < 4 * track_at) begin
       fll_sum[read_channel]   = fll_sum[read_channel] + $signed(fll_rd_data[`MTK_FLLH_ERR0]);
       fll_count[read_channel] = fll_count[read_channel] + 1;
     end
@@ -270,6 +281,7 @@ module tb_fll_timing_chain #(
     if (!$value$plusargs("nsym=%d", nsym)) nsym = 600;
     if (!$value$plusargs("preamble=%d", preamble)) preamble = 32;
     if (!$value$plusargs("track_at=%d", track_at)) track_at = 48;
+    if (!$value$plusargs("idle_at=%d", idle_at)) idle_at = 32;
     if (!$value$plusargs("reacq_at=%d", reacq_at)) reacq_at = 0;
     if (!$value$plusargs("relock=%d", relock_syms)) relock_syms = LOCK_SYMS;
     if (!$value$plusargs("ppm0=%f", ppm[0])) ppm[0] = 100.0;

@@ -14,10 +14,10 @@ module tb_fll_timing_fll #(
   localparam SAMPLES = 256;
   localparam FLL_W = `MTK_FLL_ERR_W;
 
-  // Shifts of 4 Im(A conj(B)): FLL_SCALE, gain and decimation
+  // Shifts of 4 Im(A conj(B)): FLL_SCALE, gain and decimation. TRACK holds
+  // the correction at zero.
   localparam SCALE = 13;
   localparam GAIN_ACQ = 3;
-  localparam GAIN_TRACK = 3;
 
   integer seed;
   integer collide_pct;
@@ -217,15 +217,14 @@ module tb_fll_timing_fll #(
     rst_n <= 1'b1;
     @(posedge clk);
 
-    // Pass 0 uses the acquisition gains, pass 1 the tracking gains. Each case
-    // runs on its own channel, with a clear at its start.
+    // Pass 0 runs without TRACK, pass 1 with it. Each case runs on its own
+    // channel, with a clear at its start.
     for (pass = 0; pass < 2; pass = pass + 1) begin
       for (c = 0; c < CASES; c = c + 1) begin
         ch = c % NUM_CHANNELS;
         track = pass;
         rate = case_rate[c];
-        shift = SCALE + (track ? GAIN_TRACK : GAIN_ACQ) +
-            (rate == `MTK_RATE_4K8 ? 1 : rate == `MTK_RATE_2K4 ? 2 : 0);
+        shift = SCALE + GAIN_ACQ + (rate == `MTK_RATE_4K8 ? 1 : rate == `MTK_RATE_2K4 ? 2 : 0);
         dut_sum = 0.0;
         gen[ch] = gen[ch] + 1;
         sidx[ch] = 0;
@@ -277,7 +276,7 @@ module tb_fll_timing_fll #(
           // Expected row
           value = correction(vectors[c*SAMPLES+n], shift);
           if (est_valid) value = estimate_entry(est_freq);
-          else if (est_here) value = '0;
+          else if (est_here || track) value = '0;
           old_row = shadow[ch];
           if (tag[`MTK_TAG_CLR]) old_row = '0;
           shadow[ch] <= {
@@ -351,8 +350,15 @@ module tb_fll_timing_fll #(
 
     // Sign and rough linearity against the carrier offset, on runs without
     // estimates, which leave too few corrections per case. The slope is
-    // taken times D, because the gain falls with the decimation.
-    for (pass = 0; pass < (est_pct == 0 ? 2 : 0); pass = pass + 1) begin
+    // taken times D, because the gain falls with the decimation. In
+    // tracking every correction is zero.
+    for (c = 0; c < CASES; c = c + 1) begin
+      if (sum[CASES+c] != 0.0) begin
+        errors = errors + 1;
+        $error("seed %0d case %0d: correction sum %0.1f in tracking", seed, c, sum[CASES+c]);
+      end
+    end
+    for (pass = 0; pass < (est_pct == 0 ? 1 : 0); pass = pass + 1) begin
       ratio_avg = 0.0;
       n = 0;
       for (c = 0; c < CASES; c = c + 1) begin

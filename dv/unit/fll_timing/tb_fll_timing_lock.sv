@@ -26,6 +26,7 @@ module tb_fll_timing_lock #(
   integer nsym;
   integer preamble;
   integer track_at;
+  integer idle_at;
   integer reacq_at;
   integer reacq_preamble;
   real    reacq_jump;
@@ -54,6 +55,7 @@ module tb_fll_timing_lock #(
   reg  [`MTK_FILT_W-1:0] s_na_q = '0;
   reg  [`MTK_FILT_W-1:0] s_nb_i = '0;
   reg  [`MTK_FILT_W-1:0] s_nb_q = '0;
+  reg                    s_est_busy = 1'b0;
   wire                   m_valid;
   wire [ `MTK_TAG_W-1:0] m_tag;
   wire [`MTK_SIDE_W-1:0] m_side;
@@ -80,7 +82,7 @@ module tb_fll_timing_lock #(
       .s_est_valid   (1'b0),
       .s_est_freq    ({`MTK_EST_W{1'b0}}),
       .s_est_theta   ({`MTK_EST_THETA_W{1'b0}}),
-      .s_est_busy    (1'b0),
+      .s_est_busy    (s_est_busy),
       .s_est_settle  (1'b0),
       .fll_rd_en     (1'b0),
       .fll_rd_channel('0),
@@ -195,15 +197,20 @@ module tb_fll_timing_lock #(
     tag[`MTK_TAG_CLR] = (n == 0);
     tag[`MTK_TAG_TRACK] = (n >= 4 * track_at) && !(reacq_at > 0 && n >= 4 * reacq_at && n < 4 * (reacq_at + 64));
     tag[`MTK_TAG_REACQ] = (reacq_at > 0) && (n == 4 * reacq_at);
-    s_tag   <= tag;
-    s_mf_i  <= to_word(mf * c);
-    s_mf_q  <= to_word(mf * s);
-    s_na_i  <= to_word(na * c);
-    s_na_q  <= to_word(na * s);
-    s_nb_i  <= to_word(nb * c);
-    s_nb_q  <= to_word(nb * s);
-    s_side  <= $urandom;
+    s_tag <= tag;
+    s_mf_i <= to_word(mf * c);
+    s_mf_q <= to_word(mf * s);
+    s_na_i <= to_word(na * c);
+    s_na_q <= to_word(na * s);
+    s_nb_i <= to_word(nb * c);
+    s_nb_q <= to_word(nb * s);
+    s_side <= $urandom;
     s_valid <= 1'b1;
+
+    // Carrier estimator as the unit sees it: in WAIT from the clear up to
+    // IDLE_AT symbols, where an estimate that keeps the loop's own timing and
+    // carrier is taken to land, and from a reacquire up to TRACK
+    s_est_busy <= !tag[`MTK_TAG_TRACK] && (n < 4 * idle_at || (reacq_at > 0 && n >= 4 * reacq_at));
     if (dump_file != 0)
       $fwrite(
           dump_file,
@@ -282,6 +289,7 @@ module tb_fll_timing_lock #(
     if (!$value$plusargs("nsym=%d", nsym)) nsym = 600;
     if (!$value$plusargs("preamble=%d", preamble)) preamble = 32;
     if (!$value$plusargs("track_at=%d", track_at)) track_at = 48;
+    if (!$value$plusargs("idle_at=%d", idle_at)) idle_at = 32;
     if (!$value$plusargs("reacq_at=%d", reacq_at)) reacq_at = 0;
     if (!$value$plusargs("relock=%d", relock_syms)) relock_syms = LOCK_SYMS;
     // New burst after the reacquire: preamble length, and timing jump in
