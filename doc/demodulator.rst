@@ -1214,22 +1214,33 @@ responses of section 5 or through the filter array itself. The FLL cases
 drive derotator input beats through the derotator, decimator, filter array
 and this unit, with the loop closed through the history. They hand the unit
 a carrier estimate 0.02 Rs off the offset at sample 40 (busy before it,
-SETTLE for the 21 samples after it). The integer cases compare every output
-and history row with a model of sections 4.2, 4.4.5 and 6 that is written
-from the formulas. The results are listed below.
+SETTLE for the 21 samples after it). The lock and relock cases present the
+estimator in WAIT (``s_est_busy``) from the clear up to symbol 32 and from a
+REACQ up to TRACK, and idle otherwise, as after an estimate that leaves the
+loop's timing and carrier as they are. The integer cases compare every
+output and history row with a model of sections 4.2, 4.4.5 and 6 that is
+written from the formulas. The results are listed below. They come from the
+tests of ``dv/unit/fll_timing/tests.list`` (``make test-unit
+ONLY=fll_timing``), and the figures over many seeds from the same tests run
+by ``tools/run_tests.py`` with seeds 1 to 200, or 1 to 400 for the relock on
+random data.
 
 =======================================  =================================
 Case                                     Result
 =======================================  =================================
 Preamble lock, +-100 ppm, no noise       Within 24 symbols, then eye
-                                         opening 0.93 to 0.99 of the mean
+                                         opening 0.91 to 0.99 of the mean
+                                         in 200 seeds (bound 0.5)
+Preamble lock with the estimator in      Within 24 symbols, then eye
+WAIT throughout, +-100 ppm, no noise     opening 0.77 to 0.96 of the mean
                                          in 200 seeds (bound 0.5)
 Symbol count, 11,900 symbols, +-100 ppm  Equal to the symbols sent, within
                                          one
 Filter array, Es/N0 10 dB, +-100 ppm     One symbol error in about 190,000
                                          symbols over 48 seeds and no slip
 FLL correction through the filter array  Sign of the offset, mean within
-                                         about 10 % of the slopes of 6.1
+                                         about 10 % of the slopes of 6.1,
+                                         zero with TRACK
 Estimate and FLL, +-1.2 and +-2.4 kHz,   Word zero up to the estimate and
 no noise                                 equal to it through SETTLE. The
                                          FLL leaves 0.19 to 0.23 of the
@@ -1237,8 +1248,9 @@ no noise                                 equal to it through SETTLE. The
                                          symbols (bound 0.6)
 Estimate and FLL, Es/N0 10 dB            Error 105 to 265 header units rms
                                          after SETTLE (bound 600)
-Integer model, 8,800 samples with        Every symbol, side band and
-clears, REACQ, estimates, SETTLE and     history row equal
+Integer model, 13,600 samples with       Every symbol, side band and
+clears, REACQ, WAIT of up to 500         history row equal
+samples, estimates, SETTLE, TRACK and
 random full-scale words
 Relock on random data after a REACQ      Within 32 symbols in 800 trials
                                          (400 seeds, two channels), one
