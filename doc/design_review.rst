@@ -806,13 +806,13 @@ and the FLL slope of the new pair on random data and on the preamble.
        so a long frame's SNR reads several dB low. At offsets of 1 kHz
        each way the word runs off within 100 symbols.
      - high
-     - None. The new pair removes the neighbour from the FLL at small
-       relative offsets only. Bounding the FLL's correction after the
-       estimate needs a field the context has no room for. Listed in the
-       known issues. At 1 kHz each way the neighbour's carrier lies 10.5 kHz
-       from the burst's, where the datasheet, section 6.4, gives no header
-       bound.
-     - None, listed
+     - The FLL holds in tracking (algorithm document, section 4.2), so
+       from sync found the neighbour no longer moves the word and the PLL's
+       integrator takes the residual. Between the estimate and sync found
+       the FLL still runs. At 1 kHz each way the neighbour's carrier lies
+       10.5 kHz from the burst's, where the datasheet, section 6.4, gives no
+       header bound.
+     - ``top/hdr_neighbour_offsets``
    * - 53
      - The adjacent-channel figures of section 10.4 and the short-frame SNR
        figures of section 7.1 were each measured without the other change.
@@ -863,3 +863,67 @@ and the FLL slope of the new pair on random data and on the preamble.
      - medium
      - One C (14672) and the total of 3,767 bits.
      - ``burst_det/exact_model``, ``top/context_total``
+
+8 Neighbour review
+==================
+
+Header RSSI and SNR were brought within their bounds beside a neighbour 10 dB
+above whose carrier lies 11 kHz or more from the burst's. RSSI is read at
+every rate from B2 behind a symmetric 33-tap band limit, the gain average A
+takes the time constant of the power averages and restarts on a drop of the
+gain of more than 6 dB, the FLL holds in tracking, and the timing loop's
+proportional path runs while the carrier estimator waits, with its tracking
+gains from the estimate on. The changed documents were reviewed as the plan
+was, from the requirements and those documents alone. The claims that held
+were the offsets C of B and B2 at every rate, the L table and the range of
+g16 within the 16 bits of A, the 6 dB threshold of 3072, the delay and
+widths of b, B and B2 under saturation, the timing NCO's bounds with the
+gated paths, the squelch's fill after a clear, and the loop's behaviour on
+long noise with its integrator held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 59
+     - The loop rules as built (FLL zero in tracking, the proportional
+       path running in WAIT, tracking gains from the estimate on) were
+       not yet those of the algorithm document, sections 4.2, 6.1 and 6.3,
+       which still applied ``FLL_GAIN_TRACK`` in tracking and held the
+       timing error whenever the estimator was busy.
+     - high
+     - The algorithm document and the model state the rules as built.
+     - ``fll_timing/exact_clean``, ``fll_timing/exact_long_wait``
+   * - 60
+     - The RSSI figures of section 3.4 and the loop figures of sections
+       10.1 to 10.4 were each measured on a model without the other
+       change, and the squelch, which gates sync found, reads through the
+       slower A.
+     - medium
+     - Both inputs of the neighbour case and the RSSI table beside a
+       neighbour were measured again on the model with both changes.
+     - ``python3 dv/model/run_neighbour_snr.py``,
+       ``python3 dv/model/run_rssi.py``
+   * - 61
+     - With the FLL held in tracking a frequency step or ramp inside a frame
+       rests on the PLL alone, and the cycle-slip figures of section 10.6
+       and of the datasheet, section 9.3, were those of the FLL tracking.
+     - medium
+     - ``make slip-model`` was run again with the FLL held, and section
+       10.6 and the datasheet's outcome table follow it.
+     - ``make slip-model``, ``top/slip_*``
+   * - 62
+     - An estimate that lands on the noise just ahead of a burst, with its
+       timing half a symbol off: the loop now takes its tracking gains once
+       the estimate settles and needs about 28 symbols to pull the timing
+       in, where the acquisition gains took about 2, so no dotting run forms
+       before the search times out and the burst is lost.
+     - low
+     - None. An estimate on noise comes about once in 1,200,000 noise
+       symbols (section 10.3). Listed in the known issues.
+     - None, listed
