@@ -372,6 +372,7 @@ hdr_neighbour_offsets   The same with 32-byte frames whose carrier lies 350 to
                         700 Hz towards the neighbour, the neighbour's carrier
                         as far towards the burst from its own channel centre,
                         and clock offsets within 100 ppm
+hdr_neighbour_offsets_2 The same case on a channel of the second survey seed
 context_total           Context bits per channel of both tops at 128 channels,
                         read from the elaborated design, against 1,768 and
                         3,783 bits

@@ -114,6 +114,7 @@ SURVEY_CHANNELS = {"4byte": 128, "offsets": 128}
 PICKED = {
     "hdr_neighbour_4byte": ("hdr_neighbour_4byte", (68, 115)),
     "hdr_neighbour_offsets": ("hdr_neighbour_offsets", (28, 43)),
+    "hdr_neighbour_offsets_2": ("hdr_neighbour_offsets", (24,)),
 }
 
 
