@@ -512,14 +512,24 @@ holds the phase, the word and the count of samples still to skip (40 bits).
 ------------------
 
 The FLL error of a 4-sps sample is 4 Im(A conj(B)) of the narrow band-edge
-pair, scaled by ``FLL_SCALE``, at every rate and in both modes. The wide pair
-is not used, because at 4.8 and 9.6 kbaud it would reach into the adjacent
-channel. The correction is the error times ``FLL_GAIN_ACQ`` or
-``FLL_GAIN_TRACK``, divided by D (section 6.1). The two gains are equal,
-because the carrier estimate does the acquisition (section 4.4) and the FLL
-only tracks what it leaves. While the estimator is busy the correction is
-zero, and the estimate takes the place of the correction of the sample that
-brings it.
+pair, scaled by ``FLL_SCALE``, at every rate. The wide pair is not used,
+because at 4.8 and 9.6 kbaud it would reach into the adjacent channel. The
+correction is the error times ``FLL_GAIN_ACQ``, divided by D (section 6.1).
+The carrier estimate does the acquisition (section 4.4), so the FLL only
+takes out what the estimate leaves, from the end of SETTLE until the frame
+is found. The correction is zero while the estimator is busy and in
+tracking mode (tag TRACK) alike, and the estimate takes the place of the
+correction of the sample that brings it.
+
+The FLL is held in tracking because the integrator of the PLL holds the
+residual offset once the frame is found (section 7.1), while a strong
+neighbour would pull the carrier. The derotator moves a neighbour whose
+carrier lies u towards the burst 2u closer to the channel centre once the
+estimate has landed. At 9.6 kbaud the roll-off of a neighbour 11.1 kHz from
+the burst's carrier then begins at 5.1 kHz, inside the upper lobe of the
+narrow pair (section 5), and an FLL that tracked would drag and jitter the
+carrier within the frame and lower the header SNR of long frames (section
+10.4).
 
 At the first beat (DPHASE 0) of 4-sps sample n the derotator adds the
 correction of sample n - 3 (architecture, section 7). The history row holds
@@ -938,15 +948,17 @@ The estimator no longer reads the side band.
 
 The FLL and timing unit writes a correction of zero for every sample with
 ``m_est_busy``, so the frequency word keeps its value while the estimator
-waits and while the estimate settles. For the sample n with ``m_est_valid``
-it writes E, saturated to 18 bits, in place of the FLL correction, so the
-derotator adds it at the first beat of sample n + 3 through the history like
-any correction (section 4.2) and limits the word to ``FREQ_LIMIT``. The same
-sample loads the timing NCO (section 6.3). The FLL resumes after SETTLE, once
-the centre taps of the filters hold corrected samples. The symbols of the samples with
-``m_est_settle`` leave the FLL and timing unit as zero with SETTLE set in the
-side band (section 6.4), because the filters then mix samples from before and
-after the correction.
+waits and while the estimate settles, and for every sample with TRACK. For
+the sample n with ``m_est_valid`` it writes E, saturated to 18 bits, in
+place of the FLL correction, so the derotator adds it at the first beat of
+sample n + 3 through the history like any correction (section 4.2) and
+limits the word to ``FREQ_LIMIT``. The same sample loads the timing NCO
+(section 6.3). The FLL resumes after SETTLE, once the centre taps of the
+filters hold corrected samples, until TRACK. The timing loop takes
+``m_est_busy`` and ``m_est_settle`` as section 6.3 gives. The symbols of the
+samples with ``m_est_settle`` leave the FLL and timing unit as zero with
+SETTLE set in the side band (section 6.4), because the filters then mix
+samples from before and after the correction.
 
 5 Filters
 =========
@@ -978,7 +990,10 @@ roll-off band and end at 7.0 kHz at 9.6 kbaud. A neighbour 12.5 kHz away at
 9.6 kbaud is still in its own roll-off there, because its spectrum begins at
 6.5 kHz, so little of it enters the FLL. Lobes that reach 8.4 kHz take in
 enough of a neighbour 10 dB above the burst to drag the carrier within a
-short frame and lower its header SNR (section 10.4). The two tones of the
+short frame and lower its header SNR (section 10.4). A neighbour whose
+carrier lies towards the burst's comes closer once the carrier estimate has
+landed, and its roll-off then enters the narrow lobes as well, so the FLL
+is held in tracking (section 4.2). The two tones of the
 alternating preamble at +-0.5 fall on the inner slopes of the lobes, where a
 carrier offset raises the power in one lobe and lowers it in the other. The
 gain g sets the slope of the FLL error on random data (section 6.1).
@@ -1044,14 +1059,14 @@ correction (in 1/16 of a frequency-word LSB) are
     E = 4 (Aq Bi - Ai Bq),
     c = sat_12(floor((E + 2^(k - 1)) / 2^k)),   k = kS + kG + log2(D),
 
-where 2^-kS is ``FLL_SCALE``, 2^-kG the gain ``FLL_GAIN_ACQ`` or
-``FLL_GAIN_TRACK`` (tag TRACK), both the same at every rate, and D the
-decimation factor. The term log2(D) keeps the loop bandwidth in symbols the
-same at every rate, so k is 16, 17 and 18 at 9.6, 4.8 and 2.4 kbaud. For a
-noise-free signal at the level of section 5 and small offsets, the
-correction removes about 1/840 of the frequency error per 4-sps sample on
-random data in either mode. The rate scales with the square of the signal
-level at the filters.
+where 2^-kS is ``FLL_SCALE``, 2^-kG the gain ``FLL_GAIN_ACQ``, the same at
+every rate, and D the decimation factor. The term log2(D) keeps the loop
+bandwidth in symbols the same at every rate, so k is 16, 17 and 18 at 9.6,
+4.8 and 2.4 kbaud. For a noise-free signal at the level of section 5 and
+small offsets, the correction removes about 1/840 of the frequency error
+per 4-sps sample on random data. The rate scales with the square of the
+signal level at the filters. A sample whose tag has TRACK takes c = 0
+(section 4.2).
 
 On the preamble the correction of the narrow pair peaks at an offset of
 0.075 of the symbol rate (720 Hz at 9.6 kbaud). It falls to half of the peak
@@ -1063,9 +1078,9 @@ samples, which is short against the time constant of the loop.
 
 The history row of the channel is written with ERR0 = c, ERR1 and ERR2 the
 corrections of the two samples before it, and the SIDX and GEN of the tag.
-For a sample with ``s_est_busy`` ERR0 is zero, and for a sample with
-``s_est_valid`` it is the carrier estimate saturated to 18 bits (section
-4.4.5).
+For a sample with ``s_est_busy`` or TRACK ERR0 is zero, and for a sample
+with ``s_est_valid`` it is the carrier estimate saturated to 18 bits
+(section 4.4.5).
 The write enable of the history RAM is raised 10 clocks after ``s_valid``,
 or one clock later when the derotator reads the same row in that clock. After a clear or a REACQ the
 earlier corrections read as zero.
@@ -1122,14 +1137,22 @@ The NCO phase theta is 24 bits, unsigned, in units of 2^-24 cycle, and one
 cycle is one symbol. The integrator I is 24 bits, signed, in units of 2^-32
 cycle per 4-sps sample. Each sample updates them, in this order, as
 
-    I' = sat_24(I + e 2^ki),
-    T  = theta + 2^22 + e 2^kp + floor(I' / 2^8),
+    I' = sat_24(I + ei 2^ki),
+    T  = theta + 2^22 + ep 2^kp + floor(I' / 2^8),
     theta' = T mod 2^24,   wrap' = (T >= 2^24),
 
-with kp and ki of the acquisition or tracking mode (tag TRACK) listed below.
-The sum T is never negative. The rotation keeps the magnitude of Xn + jYn,
-so the magnitude of e is at most 23170. The magnitude of e 2^kp then stays
-below 2^22 - 2^15, and floor(I' / 2^8) is at least -2^15.
+where the proportional error ep and the integral error ei are both e of
+section 6.2 except that
+
+* ep is zero for a sample with ``s_est_settle`` or ``s_est_valid``,
+* ei is zero for a sample with ``s_est_busy`` or ``s_est_valid``.
+
+kp and ki are those of the mode listed below. The tracking gains apply to a
+sample whose tag has TRACK and to a sample without ``s_est_busy``, and the
+acquisition gains to the others. The sum T is never negative. The rotation
+keeps the magnitude of Xn + jYn, so the magnitude of e is at most 23170.
+The magnitude of e 2^kp then stays below 2^22 - 2^15, and floor(I' / 2^8)
+is at least -2^15.
 
 ===========  ====  ====  =================================================
 Mode         kp    ki    Gains
@@ -1144,13 +1167,20 @@ would still be below 0.005 symbol in tracking. A larger integral gain in
 acquisition leaves more of the pull-in transient in the integrator, which
 the weak tracking loop then releases as a slow timing drift.
 
-The loop starts from the timing of the carrier estimator (section 4.4.3).
-For a sample with ``s_est_busy`` the error e is taken as zero, so the NCO
-runs at its nominal step while the estimator waits and while the estimate
-settles. The sample with ``s_est_valid`` takes theta0 of ``s_est_theta`` in
-place of the theta of its row, with wrap cleared, I = 0 and e = 0, and
-updates it as above. The loop therefore starts within about 0.05 symbol of
-the symbol centre and only tracks.
+While the estimator waits (WAIT and SOLVE) the loop runs on its
+proportional path alone at the acquisition gain, so a burst that brings no
+estimate is still timed over its preamble. The REACQ or clear that starts
+WAIT zeroes I, and I stays zero there. The integrator is held because on
+noise alone the error has no restoring force, so a running I would drift
+towards its limit, and a burst without an estimate would carry that drift
+into tracking as a static timing error (section 10.4). While the estimate
+settles both paths are held, so the NCO runs at its nominal step. The sample
+with ``s_est_valid`` takes theta0 of ``s_est_theta`` in place of the theta
+of its row, with wrap cleared, I = 0 and ep = ei = 0, and updates it as
+above. The loop therefore starts within about 0.05 symbol of the symbol
+centre and only tracks, at the tracking gains from the end of SETTLE. The
+acquisition gains would let the leakage of a strong neighbour into the
+narrow pair move the timing within the frame (section 10.4).
 
 6.4 Strobe and interpolation
 ----------------------------
@@ -1203,7 +1233,8 @@ REACQ zeroes theta, wrap, I and the earlier corrections and keeps the
 matched-filter outputs, Q and the CLIP OR. The timing bank row holds these
 fields, 206 bits (theta 24, wrap 1, I 24, Q 24, the matched-filter outputs
 6 x 16, the corrections 2 x 18 and the CLIP OR 1), unchanged by the timing
-preset. TRACK selects the gains of both loops for the sample that carries it.
+preset. TRACK selects the tracking gains of the timing loop and holds the
+FLL for the sample that carries it (sections 4.2 and 6.3).
 
 6.6 Measured behaviour
 ----------------------
@@ -1398,8 +1429,8 @@ towards minus infinity.
    frames of 64 symbols at 7 dB Es/N0 read 3.25 to 3.75 dB low after 100
    symbols of noise alone without a restart, against 1 of 160 without the
    noise. With the
-   rounding, the widths of A and V move the SNR of a frame by 0.011 dB at
-   most against exact averages, over 1,668 frames of 0 to 4 bytes
+   rounding, the widths of A and V move the SNR of a frame by 0.013 dB at
+   most against exact averages, over 1,685 frames of 0 to 4 bytes
    (``python3 dv/model/run_snr.py --case short --runs 32 --bands 4,20
    --rounding``).
 6. Lock. LOCK is set when M exceeds half of A (``LOCK_ON``) and cleared
@@ -1460,36 +1491,36 @@ from -40 to -20 dBFS and carrier and clock offsets spread over their
 ranges (``python3 dv/model/run_snr.py --case short --runs 96``). Every
 delivered frame is counted, CRC errors included, and Frames gives those
 delivered of those sent. Fewer frames are delivered at 4 dB, below the
-Eb/N0 of the acquisition target. Six of the seven frames beyond 3 dB at
+Eb/N0 of the acquisition target. Two of the three frames beyond 3 dB at
 4 dB carry CRC errors (option ``--frames-out`` lists every frame).
 
 =====  ==========  =========  =========  ========  =========  ============
 Rate   Es/N0 (dB)  Frames     Mean (dB)  Low (dB)  High (dB)  Outside 3 dB
 =====  ==========  =========  =========  ========  =========  ============
-9.6    4 to 4.5    608/1152   -0.56      -3.20     +1.93      2
-9.6    10          1152/1152  -0.65      -3.34     +1.53      1
-9.6    19.5 to 20  1152/1152  -0.76      -2.73     +1.36      0
-4.8    4 to 4.5    493/1152   -0.63      -3.75     +1.59      3
-4.8    10          1152/1152  -0.64      -3.95     +1.51      3
-4.8    19.5 to 20  1152/1152  -0.85      -2.90     +0.99      0
-2.4    4 to 4.5    478/1152   -0.67      -3.92     +2.09      2
-2.4    10          1151/1152  -0.64      -3.07     +1.40      1
-2.4    19.5 to 20  1152/1152  -0.98      -3.07     +1.51      1
+9.6    4 to 4.5    622/1152   -0.46      -2.92     +2.72      0
+9.6    10          1152/1152  -0.53      -2.55     +1.53      0
+9.6    19.5 to 20  1151/1152  -0.73      -2.76     +1.50      0
+4.8    4 to 4.5    509/1152   -0.59      -5.01     +1.67      1
+4.8    10          1152/1152  -0.55      -2.82     +1.70      0
+4.8    19.5 to 20  1152/1152  -0.84      -3.04     +1.79      1
+2.4    4 to 4.5    477/1152   -0.62      -3.62     +2.02      2
+2.4    10          1151/1152  -0.57      -3.18     +1.52      1
+2.4    19.5 to 20  1152/1152  -0.85      -3.04     +1.43      1
 =====  ==========  =========  =========  ========  =========  ============
 
-The frames beyond 3 dB at 10 and 20 dB are within 1.0 dB of the bound and
-lie at 3.3 to 4.9 standard deviations of their row, the spread of an
+The frames beyond 3 dB at 10 and 20 dB are within 0.2 dB of the bound and
+lie at 3.5 to 3.8 standard deviations of their row, the spread of an
 average over 50 to 80 symbols. The bound of 3 dB of the interface
 datasheet, section 6.4, is therefore not met on every frame in the model.
 
 With four blanked impulses of 6 beats at 30 dB above Ps in each payload of
 eight 32-byte frames per channel, from the third byte on, at 9.6 kbaud and
-15 dB Es/N0 with Ps from -35 to -25 dBFS, the model reads -0.51 dB on
-average over 768 frames, -1.62 dB at worst
+15 dB Es/N0 with Ps from -35 to -25 dBFS, the model reads -0.41 dB on
+average over 767 frames, -1.32 dB at worst
 (``python3 dv/model/run_snr.py --case impulse --runs 96``). The same frames
-without impulses read -0.40 dB on average and -1.37 dB at worst (option
-``--impulses 0``). Frames of 32 bytes without impulses read -0.25 to
--0.59 dB on average at 4, 10 and 20 dB, -1.53 dB at worst
+without impulses read -0.30 dB on average and -1.26 dB at worst (option
+``--impulses 0``). Frames of 32 bytes without impulses read -0.16 to
+-0.47 dB on average at 4, 10 and 20 dB, -1.23 dB at worst
 (``python3 dv/model/run_snr.py --case long --runs 24 --frames 4``).
 
 7.2 Cycle slips
@@ -1542,11 +1573,12 @@ Frequency step up to 0.015 Rs       Followed without a slip. The phase error
                                     stays near 45 degrees long enough for a
                                     TIMEOUT in most frames
 Frequency step of 0.02 Rs           A slip in about one frame in five, flagged
-                                    ahead of the timeout in about half of them
-Frequency step of 0.03 Rs or more   Slips in every frame, flagged within 4
+                                    ahead of the timeout in more than half of
+                                    them
+Frequency step of 0.03 Rs or more   Slips in every frame, flagged within 3
                                     symbols of the first slip at 0.03 Rs and
                                     within 26 symbols at 0.05 and 0.08 Rs
-Two turns over 48 symbols           Slips in every frame, flagged within 14
+Two turns over 48 symbols           Slips in every frame, flagged within 13
                                     symbols
 Noise alone, 4 to 6 dB Eb/N0        See section 10.6
 ==================================  ==========================================
@@ -1894,7 +1926,7 @@ Parameter           Value            Meaning
 ``FLL_SCALE``       2^-13            Error scaling, narrow pair
 ``FLL_GAIN_ACQ``    2^-3             Acquisition gain, after the estimate,
                                      before the division by D of section 6.1
-``FLL_GAIN_TRACK``  2^-3             Tracking gain, before the division by D
+``FLL_GAIN_TRACK``  0                Tracking gain, the FLL is held
 ``FREQ_LIMIT``      6144             Frequency word limit (3.6 kHz), header
                                      units
 ``TIM_KP``          2^-17, 2^-21     Timing loop proportional gain, cycle per
@@ -1956,7 +1988,7 @@ squelch at its reset level (SQ_LEVEL 60), so the squelch is open on the
 noise ahead of the burst. Every figure in this section was measured by
 ``make demod-model``.
 
-Eight configurations are compared. The first is the design as described in
+Nine configurations are compared. The first is the design as described in
 sections 3 to 9. The second is the description before the acquisition was
 revised: the carrier window of 16 symbols aligned on the wide-band squelch,
 six settling symbols, the PLL gain set by the input level and sync found
@@ -1964,12 +1996,15 @@ waiting for LOCK. The next four each take one measure back from the design:
 the timing preset of section 4.4.3, the amplitude normalisation of section
 7.1, the release of sync found from LOCK (section 8.1), and the FLL in
 acquisition at its former gain with the wide pair at 4.8 and 2.4 kbaud. The
-last two take the band limit of section 4.4.1 away at 9.6 kbaud, and hold
-SETTLE until the filters contain only corrected samples (36 samples at 9.6
-kbaud and 37 at the other rates, section 4.4.2). The model delivers REACQ
-and TRACK events 8 beats after the symbol that raised them, as the event
-store does, and a symbol takes SETTLE from the sample that strobes it
-(section 6.4).
+seventh and eighth take the band limit of section 4.4.1 away at 9.6 kbaud,
+and hold SETTLE until the filters contain only corrected samples (36 samples
+at 9.6 kbaud and 37 at the other rates, section 4.4.2). The ninth restores
+the loop gating of the earlier design: the timing loop held while the
+estimator is busy, its acquisition gains until TRACK, and the FLL tracking
+at its acquisition gain (sections 4.2 and 6.3). The model delivers REACQ and
+TRACK events 8 beats after the symbol that raised them, as the event store
+does, and a symbol takes SETTLE from the sample that strobes it (section
+6.4).
 
 10.1 Acquisition
 ----------------
@@ -1986,11 +2021,12 @@ Configuration         Bursts  9.6 kbaud        4.8 kbaud        2.4 kbaud
 As designed           1000    100.0 (32 / 35)  100.0 (31 / 34)  100.0 (31 / 35)
 Previous description  300     54.7 (35 / 59)   36.0 (32 / 61)   40.0 (33 / 67)
 No timing preset      300     100.0 (32 / 35)  99.7 (31 / 34)   100.0 (31 / 35)
-PLL not normalised    300     96.3 (26 / 44)   97.0 (23 / 40)   95.0 (24 / 40)
+PLL not normalised    300     97.7 (25 / 42)   96.7 (24 / 42)   92.7 (23 / 40)
 Sync found on LOCK    300     100.0 (32 / 35)  100.0 (31 / 34)  100.0 (31 / 34)
-FLL acquisition gain  300     97.7 (32 / 36)   85.3 (31 / 35)   96.0 (31 / 35)
+FLL acquisition gain  300     97.7 (32 / 36)   85.0 (31 / 35)   96.0 (31 / 35)
 No band limit         300     100.0 (30 / 33)  100.0 (31 / 34)  100.0 (31 / 34)
-Settle 36 and 37      300     100.0 (36 / 39)  100.0 (34 / 37)  100.0 (35 / 38)
+Settle 36 and 37      300     100.0 (36 / 39)  100.0 (34 / 38)  100.0 (35 / 38)
+Loops as before       300     100.0 (32 / 35)  100.0 (31 / 34)  100.0 (31 / 34)
 ====================  ======  ===============  ===============  ===============
 
 The design meets the target of 99 % of frames acquired from the 32-symbol
@@ -2013,7 +2049,7 @@ Rate  Landing median  90th  99th  Max   Error rms  99th    Max     Wrong turn
 ====  ==============  ====  ====  ====  =========  ======  ======  ==========
 
 The delay from the beat that carries the centre of the last sync symbol to
-the TIMESTAMP beat is 4.49 symbols on average (4.17 to 4.81) over the
+the TIMESTAMP beat is 4.48 symbols on average (4.20 to 4.73) over the
 delivered bursts of the design.
 
 10.2 Bit error rate
@@ -2028,15 +2064,15 @@ combinations of +-2.4 kHz and +-100 ppm in turn, and points with fewer than
 ====  ====================  ========  ========  ========  ========  ======
 Rate  Offsets               Eb/N0 dB  Theory    Limit     Model     Bits
 ====  ====================  ========  ========  ========  ========  ======
-9.6   0 Hz, 0 ppm           4         1.25e-02  2.29e-02  1.47e-02  57344
-9.6   0 Hz, 0 ppm           6         2.39e-03  5.95e-03  2.78e-03  96256
-9.6   0 Hz, 0 ppm           7         7.73e-04  2.39e-03  1.28e-03  100352
-9.6   0 Hz, 0 ppm           8         1.91e-04  7.73e-04  2.73e-04  102400
-9.6   +-2.4 kHz, +-100 ppm  4         1.25e-02  2.29e-02  1.49e-02  14336
-9.6   +-2.4 kHz, +-100 ppm  6         2.39e-03  5.95e-03  2.96e-03  65536
-9.6   +-2.4 kHz, +-100 ppm  7         7.73e-04  2.39e-03  8.34e-04  91136
-9.6   +-2.4 kHz, +-100 ppm  8         1.91e-04  7.73e-04  2.82e-04  99328
-2.4   +-2.4 kHz, +-100 ppm  7         7.73e-04  2.39e-03  1.23e-03  93696
+9.6   0 Hz, 0 ppm           4         1.25e-02  2.29e-02  1.42e-02  59392
+9.6   0 Hz, 0 ppm           6         2.39e-03  5.95e-03  2.61e-03  95232
+9.6   0 Hz, 0 ppm           7         7.73e-04  2.39e-03  1.18e-03  100352
+9.6   0 Hz, 0 ppm           8         1.91e-04  7.73e-04  2.93e-04  102400
+9.6   +-2.4 kHz, +-100 ppm  4         1.25e-02  2.29e-02  1.45e-02  13824
+9.6   +-2.4 kHz, +-100 ppm  6         2.39e-03  5.95e-03  2.85e-03  65536
+9.6   +-2.4 kHz, +-100 ppm  7         7.73e-04  2.39e-03  7.79e-04  91136
+9.6   +-2.4 kHz, +-100 ppm  8         1.91e-04  7.73e-04  2.42e-04  99328
+2.4   +-2.4 kHz, +-100 ppm  7         7.73e-04  2.39e-03  1.22e-03  93696
 ====  ====================  ========  ========  ========  ========  ======
 
 All 9 judged points are within the limit.
@@ -2046,7 +2082,7 @@ All 9 judged points are within the limit.
 
 On 48 channels of noise alone at -40 dBFS at 9.6 kbaud, with the squelch
 open (SQ_LEVEL 60) and the reset values of DOT_RUN and SYNC_ERR, the design
-made 6 frame starts in 1,200,000 symbols, 0.50 per 100,000 symbols against
+made 4 frame starts in 1,200,000 symbols, 0.33 per 100,000 symbols against
 the limit of 1. The carrier estimator gave 1 estimates on the same noise.
 
 The squelch was measured on 100 channels per rate. The in-band RSSI of noise
@@ -2077,41 +2113,41 @@ delivered and the bursts that brought no estimate are listed below.
 Configuration     Rate  Neighbour  Its rate  Level dB  Delivered (%)  No estimate
 ================  ====  =========  ========  ========  =============  ===========
 As designed       9.6   data       9.6       +0        100.0          0
-As designed       9.6   data       9.6       +10       62.0           23
-As designed       9.6   preamble   9.6       +0        40.0           25
-As designed       9.6   preamble   9.6       +10       6.0            27
+As designed       9.6   data       9.6       +10       68.0           23
+As designed       9.6   preamble   9.6       +0        44.0           25
+As designed       9.6   preamble   9.6       +10       11.0           28
 As designed       4.8   data       4.8       +0        100.0          0
 As designed       4.8   data       4.8       +10       100.0          0
 As designed       4.8   preamble   4.8       +0        100.0          0
 As designed       4.8   preamble   4.8       +10       100.0          0
-As designed       4.8   data       9.6       +10       38.0           1
+As designed       4.8   data       9.6       +10       39.0           1
 As designed       2.4   data       2.4       +0        100.0          0
 As designed       2.4   data       2.4       +10       100.0          0
 As designed       2.4   preamble   2.4       +0        100.0          0
 As designed       2.4   preamble   2.4       +10       100.0          0
 As designed       2.4   data       9.6       +10       100.0          0
 No band limit     9.6   data       9.6       +0        99.0           0
-No band limit     9.6   data       9.6       +10       9.0            0
-No band limit     9.6   preamble   9.6       +0        3.0            5
+No band limit     9.6   data       9.6       +10       10.0           0
+No band limit     9.6   preamble   9.6       +0        1.0            3
 No band limit     9.6   preamble   9.6       +10       0.0            100
 FLL held          9.6   data       9.6       +0        100.0          0
-FLL held          9.6   data       9.6       +10       65.0           23
-FLL held          9.6   preamble   9.6       +0        44.0           22
-FLL held          9.6   preamble   9.6       +10       6.0            27
+FLL held          9.6   data       9.6       +10       68.0           23
+FLL held          9.6   preamble   9.6       +0        47.0           24
+FLL held          9.6   preamble   9.6       +10       11.0           28
 Lobes to 8.4 kHz  9.6   data       9.6       +0        100.0          0
-Lobes to 8.4 kHz  9.6   data       9.6       +10       41.0           23
-Lobes to 8.4 kHz  9.6   preamble   9.6       +0        30.0           24
-Lobes to 8.4 kHz  9.6   preamble   9.6       +10       6.0            27
+Lobes to 8.4 kHz  9.6   data       9.6       +10       58.0           23
+Lobes to 8.4 kHz  9.6   preamble   9.6       +0        46.0           25
+Lobes to 8.4 kHz  9.6   preamble   9.6       +10       10.0           27
 ================  ====  =========  ========  ========  =============  ===========
 
 With a 9.6 kbaud neighbour 10 dB above a 9.6 kbaud burst, the band limit of
-section 4.4.1 raises the share delivered from 9.0 to 62.0 % with random data
-and from 0.0 to 6.0 % with a preamble. The target of 99 % is not reached
-next to such neighbours in 4 cases, so the neighbour problem is not yet
-solved: 9.6 kbaud with data at 9.6 kbaud +10 dB (62.0 %), 9.6 kbaud with
-preamble at 9.6 kbaud +0 dB (40.0 %), 9.6 kbaud with preamble at 9.6 kbaud
-+10 dB (6.0 %), 4.8 kbaud with data at 9.6 kbaud +10 dB (38.0 %). Random
-data 10 dB above gives 65.0 % with the FLL held after the estimate and 41.0
+section 4.4.1 raises the share delivered from 10.0 to 68.0 % with random
+data and from 0.0 to 11.0 % with a preamble. The target of 99 % is not
+reached next to such neighbours in 4 cases, so the neighbour problem is not
+yet solved: 9.6 kbaud with data at 9.6 kbaud +10 dB (68.0 %), 9.6 kbaud with
+preamble at 9.6 kbaud +0 dB (44.0 %), 9.6 kbaud with preamble at 9.6 kbaud
++10 dB (11.0 %), 4.8 kbaud with data at 9.6 kbaud +10 dB (39.0 %). Random
+data 10 dB above gives 68.0 % with the FLL held after the estimate and 58.0
 % with a narrow pair of f0 0.625 and W 0.5, whose upper lobe reaches 8.4 kHz
 at 9.6 kbaud and takes in the leakage. The rest of the loss lies in the
 carrier estimate, which does not land on many of these bursts. A preamble
@@ -2137,29 +2173,78 @@ input without the neighbour, and lobes to 8.4 kHz is the narrow pair of f0
 ====================  ======  =========  =====  =====  =======  ======  =======  =======  =====
 Configuration         Frames  Restarted  Mean   Worst  Outside  Others  Outside  Leakage  Phase
 ====================  ======  =========  =====  =====  =======  ======  =======  =======  =====
-No neighbour          599     599        -0.54  -2.15  0        0       0        none     -7.6
-As designed           464     426        -0.68  -3.52  1        38      17       -27.6    -7.5
-Matched filter clean  472     434        -0.65  -3.41  1        38      26       -27.6    -7.5
-FLL held              466     428        -0.69  -3.47  1        38      17       -27.6    -7.4
-Lobes to 8.4 kHz      465     427        -1.41  -7.02  22       38      17       -27.4    -5.1
-Same, FLL held        465     427        -0.68  -6.89  1        38      17       -27.6    -7.4
+No neighbour          600     600        -0.41  -1.89  0        0       0        none     -7.7
+As designed           485     428        -0.56  -2.34  0        57      0        -27.6    -7.5
+Matched filter clean  493     436        -0.53  -2.36  0        57      27       -27.6    -7.5
+Loops as before       464     426        -0.68  -3.52  1        38      17       -27.6    -7.5
+FLL held              484     427        -0.57  -2.36  0        57      0        -27.6    -7.4
+Lobes to 8.4 kHz      484     428        -0.77  -3.29  2        56      0        -27.5    -6.9
+Same, FLL held        484     428        -0.58  -2.38  0        56      0        -27.6    -7.4
 ====================  ======  =========  =====  =====  =======  ======  =======  =======  =====
 
 The neighbour's leakage through the matched filter lies 28 dB below the
-noise, and with the matched filter fed without the neighbour 1 of 434
-restarted frames read outside the bound, against 1 of 426. With lobes to 8.4
-kHz the FLL drags the carrier, the phase error rises to -5.1 dB relative to
-the noise, and 22 of 427 restarted frames read outside the bound, against 1
-of 427 with the FLL held. The narrow pair of section 5 leaves a phase error
-of -7.5 dB (-7.6 dB without a neighbour) and 1 of 426 restarted frames
-outside, the worst at -3.52 dB. The 38 frames that the PLL did not restart
-within the burst read -5.94 to -0.46 dB, 17 of them outside the bound, and 5
-carry CRC errors. No carrier estimate restarted them within the burst, so
-the FLL and timing loops stayed held while the estimator waited, and the PLL
-acquired the burst with the timing it had on the noise. The count limit of
-section 7.1 leaves about 5 % of the noise ahead of the burst in A and V at
-sync found, so these readings are those of an acquisition without a carrier
-estimate, which the filters cannot mend.
+noise, and with the matched filter fed without the neighbour 0 of 436
+restarted frames read outside the bound, against 0 of 428. The narrow pair
+of section 5 leaves a phase error of -7.5 dB (-7.7 dB without a neighbour),
+and the worst restarted frame reads -2.34 dB. With lobes to 8.4 kHz the
+phase error is -6.9 dB and 2 of 428 restarted frames read outside the bound,
+against 0 of 428 with the FLL held after the estimate. The 57 frames that
+the PLL did not restart within the burst, because no carrier estimate landed
+in it, read -2.20 to +1.01 dB, 0 of them outside the bound, and 0 carry CRC
+errors, although the count limit of section 7.1 still leaves about 5 % of
+the noise ahead of the burst in A and V at sync found. The timing loop runs
+while the estimator waits (section 6.3), so such a burst is timed over its
+preamble. With the loops as before, the timing loop held while the estimator
+waited, the 38 such frames read -5.94 to -0.46 dB, 17 of them outside the
+bound, because the PLL acquired the burst with the timing that the loop had
+on the noise.
+
+The header SNR and FREQ of 9.6 kbaud bursts with 32-byte payloads beside the
+same neighbour are listed below, 1200 bursts per row at 10 dB Eb/N0 with Ps
+drawn from -35 to -20 dBFS per burst. The burst's carrier lies u towards the
+neighbour and the neighbour's lies u towards the burst from its own channel
+centre, u drawn from 350 to 700 Hz per burst, so the two carriers are 11.1
+to 11.8 kHz apart, and the clock offsets are drawn within +-100 ppm
+(``python3 dv/model/run_neighbour_snr.py --case offsets --levels=-35,-20
+--bursts 1200`` prints the first two rows). Every delivered frame is
+counted. Mean, Low and High give the SNR error in dB and Outside the frames
+beyond +-2 dB. Phase and Timing are the median power of the burst's own
+symbols in Q and in I, relative to the noise, and FREQ the range of the
+header FREQ less the offset sent, in Hz towards the neighbour. FLL tracking
+tracks at the acquisition gain, Timing acquisition to TRACK keeps the
+acquisition gains of the timing loop until TRACK, and Loops as before takes
+both back and holds the timing loop while the estimator waits. The last two
+rows take 600 bursts each after 2000 to 4000 symbols of noise alone, and
+Timing integrator in WAIT lets the integrator of the timing loop run while
+the estimator waits.
+
+====================================  ======  =====  =====  =====  =======  =====  ======  ===========
+Configuration                         Frames  Mean   Low    High   Outside  Phase  Timing  FREQ (Hz)
+====================================  ======  =====  =====  =====  =======  =====  ======  ===========
+No neighbour                          1200    -0.31  -1.20  +0.72  0        -11.2  -17.5   -33 to +39
+As designed                           918     -0.40  -1.70  +0.54  0        -11.1  -16.4   -76 to +59
+FLL tracking                          914     -0.79  -3.91  +0.43  46       -8.9   -16.0   -76 to +59
+Timing acquisition to TRACK           921     -0.47  -2.04  +0.49  2        -11.1  -14.7   -96 to +60
+Loops as before                       900     -0.86  -3.92  +0.37  61       -8.8   -14.6   -92 to +60
+As designed, long lead                451     -0.41  -1.84  +0.64  0        -11.0  -16.7   -119 to +55
+Timing integrator in WAIT, long lead  452     -0.48  -6.11  +0.64  9        -11.0  -16.7   -119 to +55
+====================================  ======  =====  =====  =====  =======  =====  ======  ===========
+
+Once the estimate has landed, the derotator moves the neighbour 2u closer to
+the channel centre, and its roll-off from 5.1 kHz enters the upper lobe of
+the narrow pair. An FLL that tracks at its acquisition gain drags and
+jitters the carrier within the frame, so the phase error rises from -11.1 to
+-8.9 dB relative to the noise and 46 of 914 frames read outside the bound of
++-2 dB, against 0 of 918 with the FLL held in tracking (section 4.2). The
+acquisition gains of the timing loop up to TRACK let the same leakage move
+the timing, which raises the timing error from -16.4 to -14.7 dB and leaves
+2 frames outside. The loops as before leave 61 outside, down to -3.92 dB.
+After 2000 to 4000 symbols of noise alone, a timing integrator that runs
+while the estimator waits has drifted, and 9 of the 14 frames without an
+estimate then read outside the bound, down to -6.11 dB, against 0 of 14 with
+the integrator held (section 6.3). FREQ lies within 119 Hz of the offset
+sent on every delivered frame of the table, inside the bound of +-0.02 Rs
+(192 Hz).
 
 10.5 Search timeouts
 --------------------
@@ -2168,15 +2253,24 @@ The bursts of this test follow 100 to 600 symbols of noise at 9.6 kbaud, so
 searches opened by the squelch time out ahead of the burst, some of them
 while the estimate lands. The design raises REACQ at a search timeout only
 after SETTLE (section 8.3), and is compared with a REACQ on every search
-timeout. A lost estimate is a REACQ that reached the estimator in SOLVE or
-SETTLE.
+timeout and with the loops as before. A lost estimate is a REACQ that
+reached the estimator in SOLVE or SETTLE, and an early start a frame started
+inside the burst ahead of its sync word, which ends with the burst lost.
 
-======================  ======  =============  ==============
-Configuration           Bursts  Delivered (%)  Lost estimates
-======================  ======  =============  ==============
-As designed             500     100.0          0
-REACQ on every timeout  500     100.0          10
-======================  ======  =============  ==============
+======================  ======  =============  ==============  ============
+Configuration           Bursts  Delivered (%)  Lost estimates  Early starts
+======================  ======  =============  ==============  ============
+As designed             500     99.8           0               1
+REACQ on every timeout  500     100.0          12              0
+Loops as before         500     100.0          0               0
+======================  ======  =============  ==============  ============
+
+The design started 1 frame inside a burst ahead of its sync word, against 0
+with the loops as before. The timing loop times the preamble while the
+estimator waits (section 6.3), so the preamble can decode before the
+estimate lands, and the decisions of the preamble and the zero symbols of
+SETTLE (section 6.4) can then match the sync word within the bit errors that
+SYNC_ERR accepts.
 
 10.6 Cycle slips
 ----------------
@@ -2202,34 +2296,34 @@ Disturbance      Rate  Frames  Slipped  SLIP  TIMEOUT  Delay   False SLIP  Clean
 Step 0.01 Rs     9.6   100     0        0     0        -       0           0
 Step 0.01 Rs     4.8   100     0        0     0        -       0           0
 Step 0.01 Rs     2.4   100     0        0     0        -       0           0
-Step 0.015 Rs    9.6   100     0        0     0        -       0           87
-Step 0.015 Rs    4.8   100     0        0     0        -       0           96
-Step 0.015 Rs    2.4   100     0        0     0        -       0           93
-Step 0.02 Rs     9.6   100     20       9     11       2 / 3   2           78
-Step 0.02 Rs     4.8   100     22       15    7        2 / 3   0           78
-Step 0.02 Rs     2.4   100     17       13    4        2 / 3   0           83
+Step 0.015 Rs    9.6   100     0        0     0        -       0           98
+Step 0.015 Rs    4.8   100     0        0     0        -       0           99
+Step 0.015 Rs    2.4   100     0        0     0        -       0           96
+Step 0.02 Rs     9.6   100     22       12    10       2 / 3   0           78
+Step 0.02 Rs     4.8   100     25       19    6        2 / 3   0           75
+Step 0.02 Rs     2.4   100     19       14    5        2 / 4   0           81
 Step 0.03 Rs     9.6   100     100      100   0        2 / 3   0           0
-Step 0.03 Rs     4.8   100     100      100   0        2 / 4   0           0
+Step 0.03 Rs     4.8   100     100      100   0        2 / 3   0           0
 Step 0.03 Rs     2.4   100     100      100   0        2 / 3   0           0
-Step 0.05 Rs     9.6   100     100      100   0        1 / 23  0           0
-Step 0.05 Rs     4.8   100     100      100   0        1 / 23  0           0
+Step 0.05 Rs     9.6   100     100      100   0        1 / 22  0           0
+Step 0.05 Rs     4.8   100     100      100   0        1 / 13  0           0
 Step 0.05 Rs     2.4   100     100      100   0        1 / 13  0           0
-Step 0.08 Rs     9.6   100     100      100   0        6 / 21  0           0
+Step 0.08 Rs     9.6   100     100      100   0        6 / 20  0           0
 Step 0.08 Rs     4.8   100     100      100   0        7 / 26  0           0
 Step 0.08 Rs     2.4   100     100      100   0        6 / 20  0           0
-Two turns in 48  9.6   100     100      100   0        2 / 14  0           0
+Two turns in 48  9.6   100     100      100   0        2 / 13  0           0
 Two turns in 48  4.8   100     100      100   0        2 / 3   0           0
 Two turns in 48  2.4   100     100      100   0        2 / 3   0           0
-None, 4 dB       9.6   173     0        0     0        -       6           11
-None, 4 dB       4.8   157     4        0     4        -       5           9
-None, 4 dB       2.4   139     3        0     3        -       2           8
-None, 5 dB       9.6   259     0        0     0        -       0           4
-None, 5 dB       4.8   276     3        0     3        -       2           4
-None, 5 dB       2.4   258     1        0     1        -       1           3
+None, 4 dB       9.6   179     3        0     3        -       6           12
+None, 4 dB       4.8   164     7        0     7        -       7           13
+None, 4 dB       2.4   136     3        0     3        -       2           7
+None, 5 dB       9.6   265     0        0     0        -       0           3
+None, 5 dB       4.8   273     1        0     1        -       1           4
+None, 5 dB       2.4   259     2        0     2        -       1           4
 None, 6 dB       9.6   343     0        0     0        -       0           0
-None, 6 dB       4.8   360     1        0     1        -       0           0
-None, 6 dB       2.4   343     1        0     1        -       0           0
-None, 10 dB      9.6   399     0        0     0        -       0           0
+None, 6 dB       4.8   360     0        0     0        -       0           0
+None, 6 dB       2.4   342     1        0     1        -       0           0
+None, 10 dB      9.6   400     0        0     0        -       0           0
 None, 10 dB      4.8   400     0        0     0        -       0           0
 None, 10 dB      2.4   400     0        0     0        -       0           0
 ===============  ====  ======  =======  ====  =======  ======  ==========  =============
@@ -2237,12 +2331,12 @@ None, 10 dB      2.4   400     0        0     0        -       0           0
 Every frame of Step 0.03 Rs, Step 0.05 Rs, Step 0.08 Rs, Two turns in 48
 slipped and was aborted as SLIP before the lock timeout. Step 0.015 Rs does
 not slip, but the phase error stays near 45 degrees for tens of symbols
-while the integrator and the FLL catch up, so the lock is lost and 87 to 96
+while the integrator of the PLL catches up, so the lock is lost and 96 to 99
 % of these frames, which would decode, end in TIMEOUT. At 0.02 Rs the slower
-slips come after the lock timeout in 4 to 11 of 17 to 22 slipped frames, and
-0 to 2 of the frames without a true slip were flagged.
+slips come after the lock timeout in 5 to 10 of 19 to 25 slipped frames, and
+0 of the frames without a true slip were flagged.
 
-Without a disturbance a false SLIP was raised on 13 of 469 frames at 4 dB, 3
-of 793 frames at 5 dB, 0 of 1046 frames at 6 dB, 0 of 1199 frames at 10 dB.
-13 of the 13 frames that slipped on noise alone lost the loop and ended in
+Without a disturbance a false SLIP was raised on 15 of 479 frames at 4 dB, 2
+of 797 frames at 5 dB, 0 of 1045 frames at 6 dB, 0 of 1200 frames at 10 dB.
+17 of the 17 frames that slipped on noise alone lost the loop and ended in
 TIMEOUT.

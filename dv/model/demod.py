@@ -109,6 +109,14 @@ NORMALISED = dict(
 # fll_acq: FLL in acquisition mode, "acq" (acquisition gain), "track"
 # (tracking gain and narrow pair) or "hold" (no correction)
 # fll_scale: factor on the FLL correction (0 holds the FLL after the estimate)
+# fll_track_scale: further factor on the FLL correction while TRACK is high
+# (0 holds the FLL in tracking, 1 tracks at the acquisition gain)
+# timing_wait: True lets the timing error drive the proportional path while
+# the estimator waits, zero only in SETTLE and at the estimate, with the
+# integrator held whenever the estimator is busy; "loop" runs the integrator
+# in WAIT too; False holds both whenever the estimator is busy
+# timing_track_idle: the timing loop takes its tracking gains once the
+# estimator is idle after an estimate, not only from TRACK
 # band_limit: estimator and burst detector take BAND_TAPS at D = 1
 # inband_lag: in-band power with the lag-one product at D = 2 and 4 (default
 # True)
@@ -145,14 +153,19 @@ OPTIONS = dict(
     search_from_estimate=True, fll_acq="track", sliding=None, normalised=None,
     fll_scale=1.0, band_limit=True, event_delay=EVENT_DELAY, timeout_reacq="settle",
     slip_detector="both", frame_aborts=True, evm_reference=True,
-    settled_timeout=True, narrow_taps=None,
+    settled_timeout=True, narrow_taps=None, fll_track_scale=0.0, timing_wait=True,
+    timing_track_idle=True,
 )
+
+# the loop gating of the earlier design: timing loop held while the estimator
+# is busy, acquisition gains until TRACK, FLL tracking at the acquisition gain
+LOOPS_BEFORE = dict(timing_wait=False, timing_track_idle=False, fll_track_scale=1.0)
 
 # the acquisition before the estimator redesign
 PREVIOUS = dict(
     estimator="window", inband_squelch=False, timing_preset=False, pll_normalised=False,
     sync_on_lock=True, fll_wide_rates=(1, 2), search_from_estimate=False, fll_acq="acq",
-    band_limit=False, timeout_reacq="always", settled_timeout=False,
+    band_limit=False, timeout_reacq="always", settled_timeout=False, **LOOPS_BEFORE,
 )
 
 
@@ -670,6 +683,7 @@ class Demodulator:
                 acquiring = 0.0 * e_narrow
             correction = np.where(self.track, g["fll_track"] * e_narrow, acquiring)
             correction = np.where(busy, 0.0, correction) * self.o["fll_scale"]
+            correction = np.where(self.track, correction * self.o["fll_track_scale"], correction)
             self.corrections[-1] = np.where(valid, estimate, correction)
 
         # timing error from the narrow pair, normalized by its average power
@@ -679,11 +693,20 @@ class Demodulator:
         error = np.imag(line * np.exp(-2j * np.pi * self.theta)) / 2.0 ** shift * 2047 / 4096
         self.line_power += np.where(power > self.line_power, (power - self.line_power) / 4,
                                     (power - self.line_power) / 32)
-        kp = np.where(self.track, g["tim_kp_track"], g["tim_kp_acq"])
-        ki = np.where(self.track, g["tim_ki_track"], g["tim_ki_acq"])
+        tracking = self.track
+        if self.o["timing_track_idle"] and self.o["timing_preset"]:
+            tracking = self.track | (self.est_state == IDLE)
+        kp = np.where(tracking, g["tim_kp_track"], g["tim_kp_acq"])
+        ki = np.where(tracking, g["tim_ki_track"], g["tim_ki_acq"])
+        integral_error = error
         if self.o["timing_preset"]:
-            error = np.where(busy | valid, 0.0, error)
-        self.tim_integ = np.clip(self.tim_integ + ki * error, -TIMING_INTEG_LIMIT, TIMING_INTEG_LIMIT)
+            integral_error = np.where(busy | valid, 0.0, error)
+            wait = self.o["timing_wait"]
+            if wait == "loop":
+                integral_error = np.where(self.settling | valid, 0.0, error)
+            error = np.where(self.settling | valid, 0.0, error) if wait else integral_error
+        self.tim_integ = np.clip(self.tim_integ + ki * integral_error, -TIMING_INTEG_LIMIT,
+                                 TIMING_INTEG_LIMIT)
         previous = self.theta
         self.theta = previous + 0.25 + kp * error + self.tim_integ
 

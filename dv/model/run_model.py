@@ -45,6 +45,7 @@ CONFIGS = [
     ("FLL acquisition gain", dict(DESIGN, fll_acq="acq", fll_wide_rates=(1, 2))),
     ("No band limit", dict(DESIGN, band_limit=False)),
     ("Settle 36 and 37", dict(DESIGN, sliding=dict(settle={1: 36, 2: 37, 4: 37}))),
+    ("Loops as before", dict(DESIGN, **demod.LOOPS_BEFORE)),
 ]
 BER_CONFIGS = ("As designed",)
 
@@ -57,16 +58,35 @@ NEIGHBOUR_CONFIGS = [("As designed", DESIGN), ("No band limit", dict(DESIGN, ban
 
 # Header SNR beside a 9.6 kbaud data neighbour 10 dB above: neighbour level
 # (None: no neighbour), options, and the filters fed without the neighbour
+LOOPS_BEFORE = dict(DESIGN, **demod.LOOPS_BEFORE)
 SNR_CASES = [("No neighbour", None, DESIGN, ()), ("As designed", 10.0, DESIGN, ()),
              ("Matched filter clean", 10.0, DESIGN, ("mf",)),
+             ("Loops as before", 10.0, LOOPS_BEFORE, ()),
              ("FLL held", 10.0, dict(DESIGN, fll_scale=0.0), ()),
              ("Lobes to 8.4 kHz", 10.0, LOBES_8K4, ()),
              ("Same, FLL held", 10.0, dict(LOBES_8K4, fll_scale=0.0), ())]
 
+# The same with 32-byte payloads, carrier offsets towards the neighbour and
+# clock offsets, Ps drawn per burst, and the loop measures taken back one by
+# one. The last two rows take a long stretch of noise ahead of each burst,
+# over which a running timing integrator drifts, and half the bursts.
+OFFSET_STIMULUS = dict(case="offsets", levels=(-35.0, -20.0))
+LONG_LEAD = (2000, 4000)
+OFFSET_CASES = [("No neighbour", None, DESIGN, None), ("As designed", 10.0, DESIGN, None),
+                ("FLL tracking", 10.0, dict(DESIGN, fll_track_scale=1.0), None),
+                ("Timing acquisition to TRACK", 10.0, dict(DESIGN, timing_track_idle=False),
+                 None),
+                ("Loops as before", 10.0, LOOPS_BEFORE, None),
+                ("As designed, long lead", 10.0, DESIGN, LONG_LEAD),
+                ("Timing integrator in WAIT, long lead", 10.0, dict(DESIGN, timing_wait="loop"),
+                 LONG_LEAD)]
+
 # Search timeouts against a landing estimate: long noise lead-in, squelch
 # open, REACQ on every search timeout as before or only after SETTLE
 RACE_LEAD = (100, 600)
-RACE_CONFIGS = [("As designed", DESIGN), ("REACQ on every timeout", dict(DESIGN, timeout_reacq="always"))]
+RACE_CONFIGS = [("As designed", DESIGN),
+                ("REACQ on every timeout", dict(DESIGN, timeout_reacq="always")),
+                ("Loops as before", dict(DESIGN, **demod.LOOPS_BEFORE))]
 
 
 # ----------------------------------------------------------------------------
@@ -153,7 +173,7 @@ def run(rate, inputs, options=None, gains=None):
 def score(model, sent, rate):
     spb = 4 << rate
     result = dict(count=len(sent), acquired=0, bits=0, errors=0, lock=[], delay=[], land=[],
-                  miss=[], opposite=0)
+                  miss=[], opposite=0, early=0)
     baud = channel.BAUD[rate]
     for trial, frame in enumerate(sent):
         estimates = [e for e in model.estimates[trial] if e[0] >= frame["start"] - 4 * spb]
@@ -166,6 +186,9 @@ def score(model, sent, rate):
         else:
             result["land"].append(np.inf)
         hits = [f for f in model.frames[trial] if 0 <= f["timestamp"] - frame["sync_end"] <= 9 * spb]
+        # a frame started inside the burst ahead of its sync word
+        result["early"] += int(any(e == "start" and frame["start"] <= beat < frame["sync_end"]
+                                   for e, beat in model.events[trial]))
         if hits:
             result["acquired"] += 1
             got = hits[0]
@@ -298,6 +321,8 @@ def main():
     parser.add_argument("--neighbour-bursts", type=int, default=100, help="per neighbour case")
     parser.add_argument("--snr-bursts", type=int, default=600,
                         help="per case of the header SNR beside a neighbour")
+    parser.add_argument("--offset-bursts", type=int, default=1200,
+                        help="per case of the header SNR and FREQ with offsets")
     parser.add_argument("--race-bursts", type=int, default=500)
     parser.add_argument("--write-doc", action="store_true", help="rewrite the model results section")
     args = parser.parse_args()
@@ -359,13 +384,22 @@ def main():
         report["snr"].append((name, sent, run_neighbour_snr.summary(rows, 10.0)))
         run_neighbour_snr.report("SNR beside a neighbour, " + name, rows, sent, 10.0)
 
+    report["offsets"] = []
+    for name, above, options, lead in OFFSET_CASES:
+        stimulus = dict(OFFSET_STIMULUS, **({} if lead is None else dict(lead=lead)))
+        bursts = args.offset_bursts if lead is None else args.offset_bursts // 2
+        rows, sent = run_neighbour_snr.measure(POOL, bursts, 10.0, above, options, (), 900,
+                                               stimulus)
+        report["offsets"].append((name, sent, run_neighbour_snr.summary(rows, 10.0)))
+        run_neighbour_snr.report("SNR and FREQ with offsets, " + name, rows, sent, 10.0)
+
     report["race"] = []
     for name, options in RACE_CONFIGS:
         result = measure(0, args.race_bursts, 10.0, spread, 4, 600, options, lead=RACE_LEAD)
         report["race"].append((name, result))
-        print("race %-24s: %5.1f %% of %d, %d estimates lost to a REACQ  [%.0f s]" % (
-            name, percent(result), result["count"], result["lost"], time.time() - start),
-            flush=True)
+        print("race %-24s: %5.1f %% of %d, %d estimates lost to a REACQ, %d early starts  "
+              "[%.0f s]" % (name, percent(result), result["count"], result["lost"],
+                            result["early"], time.time() - start), flush=True)
 
     starts, estimates, channels = false_starts(args.noise_symbols, args.noise_channels, DESIGN)
     symbols = args.noise_symbols * channels
@@ -493,27 +527,72 @@ def neighbour_text(rows):
 def snr_text(rows):
     found = dict((name, f) for name, _, f in rows)
     design, clean = found["As designed"], found["Matched filter clean"]
+    before = found["Loops as before"]
     lobes, held = found["Lobes to 8.4 kHz"], found["Same, FLL held"]
     return ("The neighbour's leakage through the matched filter lies %.0f dB below the noise, "
             "and with the matched filter fed without the neighbour %d of %d restarted frames "
-            "read outside the bound, against %d of %d. With lobes to 8.4 kHz the FLL drags "
-            "the carrier, the phase error rises to %.1f dB relative to the noise, and %d of "
-            "%d restarted frames read outside the bound, against %d of %d with the FLL held. "
-            "The narrow pair of section 5 leaves a phase error of %.1f dB (%.1f dB without a "
-            "neighbour) and %d of %d restarted frames outside, the worst at %+.2f dB. The %d "
-            "frames that the PLL did not restart within the burst read %+.2f to %+.2f dB, %d "
-            "of them outside the bound, and %d carry CRC errors. No carrier "
-            "estimate restarted them within the burst, so the FLL and timing loops stayed "
-            "held while the estimator waited, and the PLL acquired the burst with the timing "
-            "it had on the noise. The count limit of section 7.1 leaves about 5 %% of the "
-            "noise ahead of the burst in A and V at sync found, so these readings are those "
-            "of an acquisition without a carrier estimate, which the filters cannot mend." % (
+            "read outside the bound, against %d of %d. The narrow pair of section 5 leaves a "
+            "phase error of %.1f dB (%.1f dB without a neighbour), and the worst restarted "
+            "frame reads %+.2f dB. With lobes to 8.4 kHz the phase error is %.1f dB and %d of "
+            "%d restarted frames read outside the bound, against %d of %d with the FLL held "
+            "after the estimate. The %d frames that the PLL did not restart within the burst, "
+            "because no carrier estimate landed in it, read %+.2f to %+.2f dB, %d of them "
+            "outside the bound, and %d carry CRC errors, although the count limit of section "
+            "7.1 still leaves about 5 %% of the noise ahead of the burst in A and V at sync "
+            "found. The timing loop runs while the estimator waits (section 6.3), so such a "
+            "burst is timed over its preamble. With the loops as before, the timing loop held "
+            "while the estimator waited, the %d such frames read %+.2f to %+.2f dB, %d of them "
+            "outside the bound, because the PLL acquired the burst with the timing that the "
+            "loop had on the noise." % (
                 -design["leakage"], clean["outside"], clean["restarted"], design["outside"],
-                design["restarted"], lobes["quadrature"], lobes["outside"], lobes["restarted"],
-                held["outside"], held["restarted"], design["quadrature"],
-                found["No neighbour"]["quadrature"], design["outside"], design["restarted"],
-                design["worst"], design["others"], design["others_low"], design["others_high"],
-                design["others_outside"], design["others_crc"]))
+                design["restarted"], design["quadrature"], found["No neighbour"]["quadrature"],
+                design["worst"], lobes["quadrature"], lobes["outside"], lobes["restarted"],
+                held["outside"], held["restarted"], design["others"], design["others_low"],
+                design["others_high"], design["others_outside"], design["others_crc"],
+                before["others"], before["others_low"], before["others_high"],
+                before["others_outside"]))
+
+
+def offsets_text(rows):
+    found = dict((name, f) for name, _, f in rows)
+    design, tracking = found["As designed"], found["FLL tracking"]
+    timing, before = found["Timing acquisition to TRACK"], found["Loops as before"]
+    long, integrator = found["As designed, long lead"], found["Timing integrator in WAIT, long lead"]
+    freq = max(max(abs(f["freq_low"]), abs(f["freq_high"])) for _, _, f in rows)
+    return ("Once the estimate has landed, the derotator moves the neighbour 2u closer to the "
+            "channel centre, and its roll-off from 5.1 kHz enters the upper lobe of the narrow "
+            "pair. An FLL that tracks at its acquisition gain drags and jitters the carrier "
+            "within the frame, so the phase error rises from %.1f to %.1f dB relative to the "
+            "noise and %d of %d frames read outside the bound of +-2 dB, against %d of %d with "
+            "the FLL held in tracking (section 4.2). The acquisition gains of the timing loop "
+            "up to TRACK let the same leakage move the timing, which raises the timing error "
+            "from %.1f to %.1f dB and leaves %d frames outside. The loops as before leave %d "
+            "outside, down to %+.2f dB. After 2000 to 4000 symbols of noise alone, a timing "
+            "integrator that runs while the estimator waits has drifted, and %d of the %d "
+            "frames without an estimate then read outside the bound, down to %+.2f dB, against "
+            "%d of %d with the integrator held (section 6.3). FREQ lies within %.0f Hz of the "
+            "offset sent on every delivered frame of the table, %s the bound of +-0.02 Rs "
+            "(192 Hz)." % (
+                design["quadrature"], tracking["quadrature"], tracking["beyond"],
+                tracking["frames"], design["beyond"], design["frames"], design["in_phase"],
+                timing["in_phase"], timing["beyond"], before["beyond"], before["low"],
+                integrator["others_outside"], integrator["others"], integrator["others_low"],
+                long["others_outside"], long["others"], freq,
+                "inside" if freq <= 192 else "beyond"))
+
+
+def race_text(rows):
+    found = dict(rows)
+    design, before = found["As designed"], found["Loops as before"]
+    if not design["early"]:
+        return "The design started no frame inside a burst ahead of its sync word."
+    return ("The design started %d %s inside a burst ahead of its sync word, against %d with "
+            "the loops as before. The timing loop times the preamble while the estimator "
+            "waits (section 6.3), so the preamble can decode before the estimate lands, and "
+            "the decisions of the preamble and the zero symbols of SETTLE (section 6.4) can "
+            "then match the sync word within the bit errors that SYNC_ERR accepts." % (
+                design["early"], "frame" if design["early"] == 1 else "frames",
+                before["early"]))
 
 
 def section_text(report):
@@ -545,13 +624,17 @@ def section_text(report):
     neighbour_rows = [[name, RATE_NAMES[rate], kind, RATE_NAMES[other], "%+.0f" % above,
                        "%.1f" % percent(result), "%d" % np.isinf(result["land"]).sum()]
                       for name, rate, kind, other, above, result in report["neighbour"]]
+    offset_rows = [[name, str(f["frames"]), "%+.2f" % f["all_mean"], "%+.2f" % f["low"], "%+.2f" % f["high"], str(f["beyond"]),
+                    "%+.1f" % f["quadrature"], "%+.1f" % f["in_phase"],
+                    "%+.0f to %+.0f" % (f["freq_low"], f["freq_high"])]
+                   for name, sent, f in report["offsets"]]
     snr_rows = [[name, str(f["frames"]), str(f["restarted"]), "%+.2f" % f["mean"],
                  "%+.2f" % f["worst"], str(f["outside"]), str(f["others"]),
                  str(f["others_outside"]),
                  "%+.1f" % f["leakage"] if f["leakage"] > -200 else "none",
                  "%+.1f" % f["quadrature"]] for name, sent, f in report["snr"]]
-    race_rows = [[name, str(result["count"]), "%.1f" % percent(result), str(result["lost"])]
-                 for name, result in report["race"]]
+    race_rows = [[name, str(result["count"]), "%.1f" % percent(result), str(result["lost"]),
+                  str(result["early"])] for name, result in report["race"]]
     verdict = "meets" if min(design) >= 100 * ACQ_TARGET else "misses"
     parts = [
         SECTION_TITLE, "=" * len(SECTION_TITLE), "",
@@ -562,7 +645,7 @@ def section_text(report):
              "squelch at its reset level (SQ_LEVEL 60), so the squelch is open on the "
              "noise ahead of the burst. Every figure in this section was measured by "
              "``%s``." % MAKE_TARGET), "",
-        wrap("Eight configurations are compared. The first is the design as described in "
+        wrap("Nine configurations are compared. The first is the design as described in "
              "sections 3 to 9. The second is the description before the acquisition "
              "was revised: the carrier window of 16 symbols aligned on the wide-band "
              "squelch, six settling symbols, the PLL gain set by the input level and "
@@ -570,10 +653,13 @@ def section_text(report):
              "from the design: the timing preset of section 4.4.3, the amplitude "
              "normalisation of section 7.1, the release of sync found from LOCK "
              "(section 8.1), and the FLL in acquisition at its former gain with the "
-             "wide pair at 4.8 and 2.4 kbaud. The last two take the band limit of "
+             "wide pair at 4.8 and 2.4 kbaud. The seventh and eighth take the band limit of "
              "section 4.4.1 away at 9.6 kbaud, and hold SETTLE until the filters "
              "contain only corrected samples (36 samples at 9.6 kbaud and 37 at the "
-             "other rates, section 4.4.2). The model delivers REACQ and TRACK events 8 "
+             "other rates, section 4.4.2). The ninth restores the loop gating of the "
+             "earlier design: the timing loop held while the estimator is busy, its "
+             "acquisition gains until TRACK, and the FLL tracking at its acquisition gain "
+             "(sections 4.2 and 6.3). The model delivers REACQ and TRACK events 8 "
              "beats after the symbol that raised them, as the event store does, and a "
              "symbol takes SETTLE from the sample that strobes it (section 6.4)."), "",
         "10.1 Acquisition",
@@ -654,15 +740,40 @@ def section_text(report):
         table(["Configuration", "Frames", "Restarted", "Mean", "Worst", "Outside", "Others",
                "Outside", "Leakage", "Phase"], snr_rows),
         wrap(snr_text(report["snr"])), "",
+        wrap("The header SNR and FREQ of 9.6 kbaud bursts with 32-byte payloads beside the "
+             "same neighbour are listed below, %d bursts per row at 10 dB Eb/N0 with Ps drawn "
+             "from -35 to -20 dBFS per burst. The burst's carrier lies u towards the neighbour "
+             "and the neighbour's lies u towards the burst from its own channel centre, u "
+             "drawn from 350 to 700 Hz per burst, so the two carriers are 11.1 to 11.8 kHz "
+             "apart, and the clock offsets are drawn within +-100 ppm "
+             "(``python3 dv/model/run_neighbour_snr.py --case offsets --levels=-35,-20 "
+             "--bursts %d`` prints the first two rows). Every delivered frame is counted. "
+             "Mean, Low and High give the SNR error in dB and Outside the frames beyond +-2 "
+             "dB. Phase and Timing are the median power of the burst's own symbols in Q and "
+             "in I, relative to the noise, and FREQ the range of the header FREQ less the "
+             "offset sent, in Hz towards the neighbour. FLL tracking tracks at the "
+             "acquisition gain, Timing acquisition to TRACK keeps the acquisition gains of "
+             "the timing loop until TRACK, and Loops as before takes both back and holds "
+             "the timing loop while the estimator waits. The last two rows take %d bursts "
+             "each after %d to %d symbols of noise alone, and Timing integrator in WAIT lets "
+             "the integrator of the timing loop run while the estimator waits."
+             % (args.offset_bursts, args.offset_bursts, args.offset_bursts // 2,
+                LONG_LEAD[0], LONG_LEAD[1])), "",
+        table(["Configuration", "Frames", "Mean", "Low", "High", "Outside", "Phase", "Timing",
+               "FREQ (Hz)"], offset_rows),
+        wrap(offsets_text(report["offsets"])), "",
         "10.5 Search timeouts",
         "--------------------", "",
         wrap("The bursts of this test follow %d to %d symbols of noise at 9.6 kbaud, so "
              "searches opened by the squelch time out ahead of the burst, some of them "
              "while the estimate lands. The design raises REACQ at a search timeout "
              "only after SETTLE (section 8.3), and is compared with a REACQ on every "
-             "search timeout. A lost estimate is a REACQ that reached the estimator "
-             "in SOLVE or SETTLE." % RACE_LEAD), "",
-        table(["Configuration", "Bursts", "Delivered (%)", "Lost estimates"], race_rows),
+             "search timeout and with the loops as before. A lost estimate is a REACQ that reached the estimator "
+             "in SOLVE or SETTLE, and an early start a frame started inside the burst "
+             "ahead of its sync word, which ends with the burst lost." % RACE_LEAD), "",
+        table(["Configuration", "Bursts", "Delivered (%)", "Lost estimates", "Early starts"],
+              race_rows),
+        wrap(race_text(report["race"])), "",
     ]
     return "\n".join(parts)
 

@@ -303,7 +303,7 @@ def outcome_text(rows):
     for name in clean:
         shares = [round(100.0 * r["clean_timeout"] / r["frames"]) for r in steps[name]]
         sentences.append("%s does not slip, but the phase error stays near 45 degrees for "
-                         "tens of symbols while the integrator and the FLL catch up, so the "
+                         "tens of symbols while the integrator of the PLL catches up, so the "
                          "lock is lost and %s of these frames, which would decode, end in "
                          "TIMEOUT." % (name, span_text(shares, " %")))
     for name in partial:
