@@ -391,7 +391,7 @@ them. ``build/coverage/uncovered.txt`` lists their lines after each run, and
 Unit                       Not reached                Test that would reach it
 =========================  =========================  ========================
 Burst detector             Lower limit of the RSSI    Burst detector test at
-                           of B2 (9.6 kbaud)          9.6 kbaud with B2 at its
+                           of B2                      9.6 kbaud with B2 at its
                                                       smallest nonzero value
                                                       under the largest gain
                                                       of the AGC
