@@ -24,6 +24,8 @@ import argparse
 import numpy as np
 from scipy import signal
 
+from gen_filter_coeffs import rrc
+
 TAPS = 33
 TAP_SUM = 256
 PASS_EDGE = 0.5
@@ -62,22 +64,6 @@ def response_db(values, f):
     return 10 * np.log10(np.maximum(np.abs(h) ** 2, 1e-30))
 
 
-def rrc(t):
-    t = np.asarray(t, dtype=float)
-    h = np.empty_like(t)
-    zero = np.abs(t) < 1e-9
-    edge = np.abs(np.abs(t) - 1.0 / (4.0 * ROLL_OFF)) < 1e-9
-    rest = ~(zero | edge)
-    x = t[rest]
-    h[rest] = ((np.sin(np.pi * x * (1 - ROLL_OFF))
-                + 4 * ROLL_OFF * x * np.cos(np.pi * x * (1 + ROLL_OFF)))
-               / (np.pi * x * (1 - (4 * ROLL_OFF * x) ** 2)))
-    h[zero] = 1 - ROLL_OFF + 4 * ROLL_OFF / np.pi
-    h[edge] = ROLL_OFF / np.sqrt(2) * ((1 + 2 / np.pi) * np.sin(np.pi / (4 * ROLL_OFF))
-                                       + (1 - 2 / np.pi) * np.cos(np.pi / (4 * ROLL_OFF)))
-    return h
-
-
 def frame_symbols(rng):
     preamble = np.where(np.arange(PREAMBLE_SYMBOLS) % 2 == 0, 1.0, -1.0)
     sync = np.array([1.0 if (SYNC_WORD >> (SYNC_BITS - 1 - k)) & 1 else -1.0
@@ -98,7 +84,7 @@ def sync_found_gain(values, decimation, trials=64, seed=1):
         start = (PULSE_SPAN + phase) * beats
         n = int(start + (len(symbols) + PULSE_SPAN) * beats)
         t = (np.arange(n)[None, :] - start) / beats - np.arange(len(symbols))[:, None]
-        wave = (symbols[:, None] * rrc(t) * (np.abs(t) <= PULSE_SPAN)).sum(axis=0)
+        wave = (symbols[:, None] * np.vectorize(rrc)(t, ROLL_OFF) * (np.abs(t) <= PULSE_SPAN)).sum(axis=0)
         decimated = np.convolve(wave, cic)[decimation - 1:n:decimation]
         b = np.convolve(decimated, band)[:len(decimated)]
         last_sync = start + (PREAMBLE_SYMBOLS + SYNC_BITS - 1) * beats
