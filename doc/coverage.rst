@@ -300,6 +300,16 @@ File                       Points                    Reason
                                                      within -20.9 and
                                                      +50.9 dB, so the sum
                                                      stays below +60 dB
+``mtk_burst_det.v``        Upper limit of the RSSI   B2 is at most the full
+                           of B2                     scale of the band limit
+                                                     of the AGC output, so
+                                                     the sum stays below
+                                                     +60 dB as for B
+``mtk_filter_line.v``      Bodies of                 The functions only give
+                           ``burst_coeff`` and       the taps of the RSSI
+                           ``burst_sum``             band limit, their sum,
+                                                     shift and word length
+                                                     during elaboration
 ``mtk_dd_pll.v``           Both limits of the EVM    The deviation lies
                            sample ``evm_re``         between -65535 and
                                                      +32768, because
@@ -336,8 +346,8 @@ has been shown to be unreachable.
 =========
 
 The figures below were measured by ``make coverage`` on a clean clone of the
-committed design with eight cores. The step took 1,162 s, and its
-simulations 6,838 s of processor time. Every build of the set completed,
+committed design with eight cores. The step took 982 s, and its
+simulations 4,853 s of processor time. Every build of the set completed,
 and every run passed but the two PLL unit tests of the known-issues list
 (``short_lead_noise_7db`` and ``short_impulse_15db``, which fail under
 Verilator's seeds and add no coverage), and both totals meet the 90 %
@@ -353,9 +363,9 @@ Unit                       Lines         Lines %  Branches      Branches %
 Input scheduler            10 of 10      100.0    22 of 22      100.0
 Context engine             45 of 45      100.0    78 of 78      100.0
 AGC                        68 of 68      100.0    62 of 62      100.0
-Burst detector             62 of 62      100.0    73 of 74      98.6
+Burst detector             68 of 68      100.0    73 of 74      98.6
 Derotator and decimator    332 of 332    100.0    80 of 80      100.0
-Filter array               123 of 123    100.0    86 of 86      100.0
+Filter array               123 of 123    100.0    88 of 88      100.0
 Carrier estimator          122 of 122    100.0    150 of 150    100.0
 FLL and timing recovery    207 of 211    98.1     102 of 106    96.2
 Decision-feedback PLL      137 of 137    100.0    189 of 192    98.4
@@ -369,9 +379,9 @@ DS candidates              116 of 116    100.0    79 of 80      98.8
 DS code search             none          none     none          none
 DS tracking unit           195 of 201    97.0     249 of 252    98.8
 DS top level               7 of 7        100.0    12 of 12      100.0
-Mintaka-RX units           1329 of 1335  99.6     1166 of 1174  99.3
+Mintaka-RX units           1335 of 1341  99.6     1168 of 1176  99.3
 Mintaka-DS units           628 of 636    98.7     388 of 392    99.0
-Total                      1957 of 1971  99.3     1554 of 1566  99.2
+Total                      1963 of 1977  99.3     1556 of 1568  99.2
 =========================  ============  =======  ============  ==========
 
 All 27 frame bins were hit, over 231 frames of the 46 passed Mintaka-RX
